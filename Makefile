@@ -1,0 +1,90 @@
+# Yuma-LDPC build and test targets
+
+SHELL := /bin/bash
+BUILD ?= build
+PYTHON ?= python3
+JOBS ?= $(shell nproc)
+
+include tools/flow.mk
+
+RTL_F := rtl/ym.f
+MODELS_F := rtl/lib/macros/models.f
+UNIT_TBS := $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f))
+CASES := $(patsubst dv/tests/cases/%.yaml,%,$(wildcard dv/tests/cases/*.yaml))
+RESULTS := $(BUILD)/results
+
+.PHONY: all lint test elab test-unit test-model test-top summary clean
+
+all: lint test elab
+
+# Lint of the default and the all-out build
+
+lint:
+	@echo "lint: default build"
+	verilator --lint-only -Wall --top-module ym_top rtl/lint.vlt -f $(RTL_F) -f $(MODELS_F)
+	@echo "lint: all-out build"
+	verilator --lint-only -Wall --top-module ym_top -GDUAL_ISSUE=0 -GHARQ_COMPAND=0 rtl/lint.vlt -f $(RTL_F) -f $(MODELS_F)
+	@echo "lint: slang, default and all-out builds"
+	slang --top ym_top -f $(RTL_F) -f $(MODELS_F)
+	slang --top ym_top -G DUAL_ISSUE=0 -G HARQ_COMPAND=0 -f $(RTL_F) -f $(MODELS_F)
+
+# Structural elaboration of the whole design
+elab:
+	@mkdir -p $(BUILD)/elab
+	$(call elab_run,$(RTL_F),$(foreach m,$(shell cat $(MODELS_F)),--ours $(m)),$(BUILD)/elab/elab.log)
+
+# Unit testbenches
+test-unit: $(addprefix $(RESULTS)/unit-,$(UNIT_TBS))
+
+$(RESULTS)/unit-%: FORCE
+	@mkdir -p $(RESULTS) $(BUILD)/unit/$*
+	@echo "unit: $*"
+	@if ( $(call sim_run,dv/unit/$*/files.f,$*_tb,$(BUILD)/unit/$*/sim.log,) ) && grep -q "PASS $*" $(BUILD)/unit/$*/sim.log; \
+	  then echo pass > $@; else echo fail > $@; fi
+
+# Reference-model tests
+test-model:
+	@mkdir -p $(RESULTS)
+	@echo "model: pytest"
+	@if $(PYTHON) -m pytest -q dv/model/tests rtl/gen 2>&1 | tee $(BUILD)/model-pytest.log | tail -n 5; \
+	  then echo pass > $(RESULTS)/model; else echo fail > $(RESULTS)/model; fi
+
+# Top-level cases against the reference model
+test-top: $(addprefix $(RESULTS)/top-,$(CASES))
+
+$(RESULTS)/top-%: FORCE
+	@mkdir -p $(RESULTS) $(BUILD)/top/$*
+	@echo "top: $*"
+	@if $(PYTHON) dv/model/gen_case.py dv/tests/cases/$*.yaml $(BUILD)/top/$* > $(BUILD)/top/$*/gen.log 2>&1 \
+	  && ( $(call sim_run,dv/tb/files.f,ym_tb,$(BUILD)/top/$*/sim.log,+case_dir=$(BUILD)/top/$* $(shell cat $(BUILD)/top/$*/sim_args 2>/dev/null)) ) \
+	  && grep -q "PASS $*" $(BUILD)/top/$*/sim.log; \
+	  then echo pass > $@; else echo fail > $@; fi
+
+test:
+	@$(MAKE) --no-print-directory -j$(JOBS) test-model test-unit test-top
+	@$(MAKE) --no-print-directory summary
+
+# Count results; a failure listed as a known issue does not fail the run
+summary:
+	@pass=0; fail=0; known=0; \
+	for r in $(RESULTS)/*; do \
+	  name=$$(basename $$r); \
+	  if [ "$$(cat $$r)" = pass ]; then pass=$$((pass+1)); \
+	  elif grep -qx "$$name" dv/known_failures.txt 2>/dev/null; then known=$$((known+1)); echo "known failure: $$name"; \
+	  else fail=$$((fail+1)); echo "FAILED: $$name"; fi; \
+	done; \
+	echo "known failures (listed in README): $$known"; \
+	echo "test: $$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ]
+
+clean:
+	rm -rf $(BUILD)
+
+FORCE:
+
+# Checks run by continuous integration
+.PHONY: ci
+ci:
+	$(MAKE) --no-print-directory lint
+	$(MAKE) --no-print-directory elab
+	$(MAKE) --no-print-directory test

@@ -1,0 +1,98 @@
+Yuma-LDPC microarchitecture
+===========================
+
+Unit channels
+-------------
+
+Every channel is a valid/ready handshake named ``<name>_valid``,
+``<name>_ready`` and ``<name>`` (the payload, a package struct). A transfer
+happens in a cycle with both valid and ready high. Valid never depends
+combinationally on ready, and a payload is held stable while valid is high
+and ready low.
+
+==============  ===================  ==============  ==============  =====================================
+Channel         Payload              From            To              Notes
+==============  ===================  ==============  ==============  =====================================
+tb_ing          ym_tb_ctx_t          ym_front        ym_ingress      one per transport block, desc_err too
+tb_harq         ym_tb_ctx_t          ym_front        ym_harq         one per transport block, desc_err too
+tb_out          ym_tb_ctx_t          ym_front        ym_out          one per transport block, desc_err too
+cb_rrec         ym_cb_ctx_t          ym_front        ym_rrec         one per code block of a legal job
+ing_done        ym_tb_done_t         ym_ingress      ym_front        err = length error
+seg             ym_seg_t             ym_ingress      ym_rrec         row segments in the specified order
+drain_blk       ym_blk_t             ym_rrec         ym_harq         before the words of each block
+drain_word      ym_word_t            ym_rrec         ym_harq         8-bit soft values
+ch_blk          ym_blk_t             ym_harq         ym_chbuf        rx_map = stored OR received columns
+ch_word         ym_word_t            ym_harq         ym_chbuf        8-bit combined values
+harq_done       ym_tb_done_t         ym_harq         ym_front        err = HARQ read or write error
+dec_blk         ym_dec_blk_t         ym_chbuf        ym_dec          a loaded side with its block
+dec_res         ym_cb_result_t       ym_dec          ym_out          before the block's columns
+dec_col         see below            ym_dec          ym_out          Kb information columns in order
+cb_status       ym_cb_status_t       ym_out          ym_front        one per block, in order
+out_done        ym_tb_done_t         ym_out          ym_front        after every output write response
+==============  ===================  ==============  ==============  =====================================
+
+``dec_col`` carries ``dec_col_data`` (Z_MAX bits, lane l is bit col Zc + l,
+lanes at or above Zc are 0), ``dec_col_index`` (5 bits) and
+``dec_col_last``.
+
+Drain order
+-----------
+
+ym_rrec drains, in ascending CB column order, every kernel column (CB
+columns 0 to 23 for BG1, 0 to 11 for BG2) and every other column in the
+received map. A column is ceil(Zc / 64) words, word w holding positions
+64 w to 64 w + 63 in lanes 0 to 63, lanes at or above Zc being 0.
+``col_last`` marks the last word of a column and ``blk_last`` the last
+word of the block. ym_harq inserts the columns valid only in the stored map
+at their place in the column order, so ym_chbuf sees every kernel column
+and every column of stored OR received in ascending order.
+
+Channel-buffer read ports
+-------------------------
+
+ym_chbuf has two read ports for the decoder. Port 0 reads the kernel bank
+(CB columns 0 to 23 for BG1, 0 to 11 for BG2), port 1 the extension bank.
+Each has ``i_ch_rd<N>_en``, ``i_ch_rd<N>_side``, ``i_ch_rd<N>_col`` (CB
+column, 7 bits) and returns ``o_ch_rd<N>_data`` (Z_MAX by 6 bits, lane l at
+bits 6 l + 5 to 6 l) in the next cycle. Punctured columns 0 and 1 are not
+stored, and the decoder supplies zeros for them itself. ``i_dec_release``
+with ``i_dec_release_side`` hands a side back after the decoder has read the
+last value it needs.
+
+Soft reset
+----------
+
+ym_front drives ``o_srst_quiesce`` from the moment SOFT_RESET is written
+until the clear. While it is high no unit starts a new AXI burst or accepts
+stream data, every unit still completes the bursts it has issued, and every
+unit with an AXI port reports ``o_axi_idle`` when none is outstanding. When
+every ``o_axi_idle`` is high, ym_front drives ``o_srst_clear`` for one cycle,
+and every unit returns its data path, FIFOs and counters to the reset state
+in that cycle, except the stream intake's in-packet flag. A unit that issues
+write addresses holds the whole burst's data before it issues the address,
+so a quiesced pipeline can never stall a burst that has started.
+
+Host write port
+---------------
+
+ym_out (ID 1) and the completion writer in ym_front (ID 2) each drive an
+AXI4 write request (AW, W, B) into ym_host_wr_arb, which grants whole
+bursts, keeps write data in address order and routes each response by ID.
+Descriptor reads (ID 0) use the read channels of m_axi_host directly.
+
+Library modules
+---------------
+
+==================  ================================================================
+Module              Ports
+==================  ================================================================
+ym_fifo             WIDTH, DEPTH; i_clk, i_rst_n, i_clr, i_valid, o_ready, i_data,
+                    o_valid, i_ready, o_data, o_count. Flops, first word fall-through.
+ym_skid             WIDTH; i_clk, i_rst_n, i_clr, i_valid, o_ready, i_data, o_valid,
+                    i_ready, o_data. Full-rate register slice.
+ym_ram_1r1w         WIDTH, DEPTH; i_clk, i_we, i_waddr, i_wdata, i_re, i_raddr,
+                    o_rdata. Read data one cycle after i_re. Macros above 4096 bits.
+ym_ram_1rw          WIDTH, DEPTH; i_clk, i_en, i_we, i_addr, i_wdata, o_rdata. Read
+                    data one cycle after i_en with i_we low. Macros above 4096 bits.
+ym_host_wr_arb      see Host write port.
+==================  ================================================================

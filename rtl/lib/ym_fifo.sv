@@ -1,0 +1,68 @@
+// Synchronous FIFO in flops
+
+module ym_fifo #(
+  parameter int unsigned WIDTH = 8,
+  parameter int unsigned DEPTH = 4
+) (
+  input  logic i_clk,
+  input  logic i_rst_n,
+  input  logic i_clr,
+  input  logic i_valid,
+  output logic o_ready,
+  input  logic [WIDTH-1:0] i_data,
+  output logic o_valid,
+  input  logic i_ready,
+  output logic [WIDTH-1:0] o_data,
+  output logic [$clog2(DEPTH+1)-1:0] o_count
+);
+
+  localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam int unsigned CNT_W = $clog2(DEPTH + 1);
+
+  logic [WIDTH-1:0] mem_r [DEPTH];
+  logic [PTR_W-1:0] rd_ptr_r;
+  logic [PTR_W-1:0] wr_ptr_r;
+  logic [CNT_W-1:0] count_r;
+  logic push;
+  logic pop;
+
+  assign o_ready = (count_r != CNT_W'(DEPTH));
+  assign o_valid = (count_r != '0);
+  assign o_data = mem_r[rd_ptr_r];
+  assign o_count = count_r;
+  assign push = i_valid && o_ready;
+  assign pop = o_valid && i_ready;
+
+  // Advance a pointer with wrap at DEPTH
+  function automatic logic [PTR_W-1:0] next_ptr(input logic [PTR_W-1:0] ptr);
+    if (ptr == PTR_W'(DEPTH - 1)) return '0;
+    return ptr + 1'b1;
+  endfunction
+
+  // Pointers and occupancy
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clr) begin
+      rd_ptr_r <= '0;
+      wr_ptr_r <= '0;
+      count_r <= '0;
+    end else begin
+      if (push) wr_ptr_r <= next_ptr(wr_ptr_r);
+      if (pop) rd_ptr_r <= next_ptr(rd_ptr_r);
+      if (push && !pop) count_r <= count_r + 1'b1;
+      else if (pop && !push) count_r <= count_r - 1'b1;
+    end
+  end
+
+  // Storage
+  always_ff @(posedge i_clk) begin
+    if (push) mem_r[wr_ptr_r] <= i_data;
+  end
+
+`ifndef SYNTHESIS
+  a_no_overflow: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    count_r <= CNT_W'(DEPTH));
+  a_out_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
+    o_valid && !i_ready |=> o_valid && $stable(o_data));
+`endif
+
+endmodule

@@ -1,0 +1,18 @@
+# Tool commands of the flow, included by the top-level Makefile
+
+SIM ?= poppy
+SIM_SEED ?= 1
+SIM_FLAGS ?= --timescale 1ns/1ps
+
+# Compile and run one testbench: $(call sim_run,FILELIST,TOP,LOG,EXTRA)
+define sim_run
+$(SIM) sim $(SIM_FLAGS) -f $(1) --top $(2) --seed $(SIM_SEED) $(4) > $(3) 2>&1; \
+  status=$$?; tail -n 3 $(3); exit $$status
+endef
+
+# Structural checks of the whole design: no latch, loop, undriven or multiply driven net
+ELAB_TOOL ?= gatesyn
+define elab_run
+$(ELAB_TOOL) lint --top ym_top --rules chip --no-latches $(2) -f $(1) > $(3) 2>&1; \
+  status=$$?; tail -n 5 $(3); exit $$status
+endef
