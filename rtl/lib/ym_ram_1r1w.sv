@@ -13,7 +13,6 @@ module ym_ram_1r1w #(
   output logic [WIDTH-1:0] o_rdata
 );
 
-  localparam int unsigned ADDR_W = $clog2(DEPTH);
   localparam bit USE_MACRO = (WIDTH * DEPTH) > 4096;
   localparam int unsigned MACRO_DEPTH = (DEPTH <= 32) ? 32 : ((DEPTH <= 64) ? 64 : 128);
   localparam int unsigned MACRO_WIDTH = (MACRO_DEPTH == 32) ? 46 : 64;
@@ -39,6 +38,12 @@ module ym_ram_1r1w #(
     logic [BANK_W-1:0] rbank_r;
     logic [BANK_W-1:0] wbank;
     logic [BANK_W-1:0] rbank;
+    logic [MACRO_ADDR_W-1:0] raddr_tile;
+    logic [MACRO_ADDR_W-1:0] waddr_tile;
+
+    // Widen or cut addresses to the macro's depth
+    assign raddr_tile = MACRO_ADDR_W'(i_raddr);
+    assign waddr_tile = MACRO_ADDR_W'(i_waddr);
 
     assign wdata_pad = PAD_WIDTH'(i_wdata);
 
@@ -70,8 +75,8 @@ module ym_ram_1r1w #(
             .wclk(i_clk),
             .ren_in(ren),
             .wen_in(wen),
-            .raddr_in(i_raddr[MACRO_ADDR_W-1:0]),
-            .waddr_in(i_waddr[MACRO_ADDR_W-1:0]),
+            .raddr_in(raddr_tile),
+            .waddr_in(waddr_tile),
             .wdata_in(wdata_pad[col*MACRO_WIDTH+:MACRO_WIDTH]),
             .wmask_in({MACRO_WIDTH{1'b1}}),
             .rdata_out(tile_rdata)
@@ -82,8 +87,8 @@ module ym_ram_1r1w #(
             .wclk(i_clk),
             .ren_in(ren),
             .wen_in(wen),
-            .raddr_in(i_raddr[MACRO_ADDR_W-1:0]),
-            .waddr_in(i_waddr[MACRO_ADDR_W-1:0]),
+            .raddr_in(raddr_tile),
+            .waddr_in(waddr_tile),
             .wdata_in(wdata_pad[col*MACRO_WIDTH+:MACRO_WIDTH]),
             .wmask_in({MACRO_WIDTH{1'b1}}),
             .rdata_out(tile_rdata)
@@ -94,8 +99,8 @@ module ym_ram_1r1w #(
             .wclk(i_clk),
             .ren_in(ren),
             .wen_in(wen),
-            .raddr_in(i_raddr[MACRO_ADDR_W-1:0]),
-            .waddr_in(i_waddr[MACRO_ADDR_W-1:0]),
+            .raddr_in(raddr_tile),
+            .waddr_in(waddr_tile),
             .wdata_in(wdata_pad[col*MACRO_WIDTH+:MACRO_WIDTH]),
             .wmask_in({MACRO_WIDTH{1'b1}}),
             .rdata_out(tile_rdata)

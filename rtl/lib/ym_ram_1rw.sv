@@ -36,6 +36,10 @@ module ym_ram_1rw #(
     logic [PAD_WIDTH-1:0] rdata_bank [ROW_TILES];
     logic [BANK_W-1:0] bank;
     logic [BANK_W-1:0] bank_r;
+    logic [MACRO_ADDR_W-1:0] addr_tile;
+
+    // Widen or cut the address to the macro's depth
+    assign addr_tile = MACRO_ADDR_W'(i_addr);
 
     assign wdata_pad = PAD_WIDTH'(i_wdata);
 
@@ -62,7 +66,7 @@ module ym_ram_1rw #(
             .clk(i_clk),
             .ce_in(ce),
             .we_in(i_we),
-            .addr_in(i_addr[MACRO_ADDR_W-1:0]),
+            .addr_in(addr_tile),
             .wd_in(wdata_pad[col*MACRO_WIDTH+:MACRO_WIDTH]),
             .rd_out(tile_rdata)
           );
@@ -71,7 +75,7 @@ module ym_ram_1rw #(
             .clk(i_clk),
             .ce_in(ce),
             .we_in(i_we),
-            .addr_in(i_addr[MACRO_ADDR_W-1:0]),
+            .addr_in(addr_tile),
             .wd_in(wdata_pad[col*MACRO_WIDTH+:MACRO_WIDTH]),
             .rd_out(tile_rdata)
           );
