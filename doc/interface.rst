@@ -1,202 +1,920 @@
-Yuma-LDPC interface specification (draft of fixed decisions)
-============================================================
+Yuma-LDPC interface specification
+=================================
 
-This draft fixes every decision that the RTL, the reference model and the
-testbench must share. Names of constants refer to rtl/ym_pkg.sv.
+Yuma-LDPC decodes 5G NR uplink shared-channel transport blocks. You place
+64-byte descriptors in a ring in host memory and write the ring's producer
+index. The demapper sends the LLRs of each transport block as one
+AXI4-Stream packet tagged with the descriptor's tag. For every code block
+the subsystem recovers the circular buffer, combines it with the stored
+HARQ soft buffer, decodes it with a layered min-sum decoder and checks its
+CRC. It then writes the decoded transport block and a 256-byte completion
+entry to host memory, advances the completion producer index and raises
+its interrupt.
 
-Descriptor (64 bytes, little-endian fields)
--------------------------------------------
+The subsystem runs on one clock (``i_clk``, 333 MHz) with one synchronous
+active-low reset (``i_rst_n``). The algorithms follow 3GPP TS 38.212. Where
+this document states a rule that TS 38.212 also states, this document
+decides. Constant names (``REG_*``, ``IRQ_*``, ``CST_*``, ``HARQ_*``) are
+those of the package ``ym_pkg``, and the register header for software is
+``sw/ym_regs.h``.
 
-=======  ======  =========================================================
-Byte     Bits    Field
-=======  ======  =========================================================
-0-1      15:0    tag (must equal TUSER of the LLR packet)
-2        0       bg2 (0 = base graph 1, 1 = base graph 2)
-2        1       ndi
-2        2       harq_flush (force the stored buffer to count as empty)
-2        3       harq_en (0 = no HARQ traffic at all for this job)
-2        4       compand (5-bit HARQ storage, only legal when HARQ_COMPAND = 1)
-2        5       early_term
-2        6       offset_ms (0 = normalized 0.75, 1 = offset min-sum)
-2        7       lbrm (limited-buffer rate matching)
-3        3:0     qm (1, 2, 4, 6 or 8)
-3        6:4     nl (1 to 4)
-4        1:0     rv
-4        5:4     pre_iter (0 to 2)
-5        5:0     max_iter (1 to 63)
-6        3:0     ms_offset (beta of offset min-sum)
-7        7:0     llr_scale (unsigned, 32 = 1.0)
-8-11     23:0    tbs (A, transport-block size in bits)
-12-15    31:0    g (total LLRs of the transport block)
-16-19    31:0    tbs_lbrm (TBS_LBRM for Ncb)
-24-31    63:0    out_addr (64-byte aligned)
-32-39    63:0    harq_addr (64-byte aligned when harq_en)
-40-47    63:0    cookie (returned in the completion)
-=======  ======  =========================================================
+Normal operation
+----------------
 
-Bytes 20-23 and 48-63 are reserved and ignored.
+To start the block after reset:
 
-Illegal descriptor (descriptor error, no decode, packet consumed and dropped):
-qm not in {1,2,4,6,8}; nl not 1..4; tbs zero or not a multiple of 8;
-Zc above Z_MAX; BG2 with K' above 3840; B' not a multiple of C; C above 152;
-g zero or not a multiple of qm*nl; E above 2^24-1; max_iter zero;
-pre_iter 3; out_addr not 64-byte aligned; harq_en with harq_addr not
-64-byte aligned; compand in a build with HARQ_COMPAND = 0; lbrm with
-tbs_lbrm zero; no lifting size with Kb*Zc >= K'.
+1. Program the descriptor ring (``DESC_BASE_LO``, ``DESC_BASE_HI``,
+   ``DESC_SIZE``) and the completion ring (``CMPL_BASE_LO``,
+   ``CMPL_BASE_HI``, ``CMPL_SIZE``).
+2. Set the interrupt causes you want in ``IRQ_ENABLE``.
+3. Set ``CONTROL.ENABLE``.
 
-Derivation (TS 38.212 clauses 5.2.2, 5.3.2, 5.4.2.1)
-----------------------------------------------------
+For every transport block, write its descriptor at ring entry
+``DESC_PROD`` and then write ``DESC_PROD`` with the next index. The block
+fetches the descriptor, checks and derives its parameters, and waits for
+the LLR packet whose tag equals the descriptor's tag. When the completion
+producer index ``CMPL_PROD`` passes an entry, that entry and the decoded
+output of its transport block are in host memory. Read the entry, then
+advance ``CMPL_CONS`` to free its slot. Completions are written in
+descriptor order, and every accepted descriptor gets exactly one completion
+unless a reset intervenes.
 
-* B = A + 24 if A > 3824, else A + 16. tb_crc24 = (A > 3824).
-* Kcb = 8448 (BG1) or 3840 (BG2). If B <= Kcb then C = 1 and B' = B, else
-  C = ceil(B / (Kcb - 24)) and B' = B + 24 C. K' = B' / C.
-* Kb = 22 for BG1. For BG2, Kb = 10 if B > 640, 9 if B > 560, 8 if B > 192,
-  else 6. Zc is the smallest of the 51 lifting sizes with Kb Zc >= K'.
-  iLS is the set index of Zc.
-* K = 22 Zc (BG1) or 10 Zc (BG2). F = K - K'. N = 66 Zc (BG1) or 50 Zc (BG2).
-* Ncb = N, or with lbrm Ncb = min(N, floor(3 tbs_lbrm / (2 C))).
-* k0 = 0 for rv0, else floor(n Ncb / N) Zc with n = 17, 33, 56 (BG1) or
-  13, 25, 43 (BG2) for rv 1, 2, 3.
-* G' = g / (nl qm). Blocks r < num_lo = C - (G' mod C) get
-  E = nl qm floor(G' / C) (e_lo), the others nl qm ceil(G' / C) (e_hi).
+Build parameters
+----------------
 
-Circular-buffer position p (0 <= p < Ncb) is code-block bit p + 2 Zc, that is
-base-graph column 2 + p / Zc, lane p mod Zc. CB column c is base-graph column
-c + 2. Filler positions are K' - 2 Zc <= p < K - 2 Zc.
+=================  ========  ==================================================
+Parameter          Default   Meaning
+=================  ========  ==================================================
+``Z_MAX``          384       Largest lifting size served. 96 is used for
+                             layout and 16 for formal proofs. A descriptor
+                             whose Zc exceeds ``Z_MAX`` is illegal.
+``DUAL_ISSUE``     1         Issue two extension rows that share no column in
+                             one cycle. Results do not depend on it.
+``HARQ_COMPAND``   1         Support the companded 5-bit HARQ format. With 0 a
+                             descriptor with ``compand`` set is illegal.
+=================  ========  ==================================================
 
-LLR stream and scaling
-----------------------
+The all-out build sets ``DUAL_ISSUE`` and ``HARQ_COMPAND`` to 0. The
+``BUILD`` register reports the three values.
 
-LLR n of a packet is beat n / 64, bits [8 l + 7 : 8 l] with l = n mod 64.
-A positive LLR favours bit 0. Exactly g LLRs are used. TUSER[15:0] is the tag.
-Scaling: y = sat127(floor((x * llr_scale + 16) / 32)), x the signed 8-bit
-input, sat127 the clamp to [-127, 127].
+Ports of ym_top
+---------------
 
-Block r takes the next E_r LLRs. Within the block, LLR f[i qm + j] is row j,
-offset i, rate-matching index e = j E/qm + i. Segments of 64 consecutive
-offsets of one row are emitted in the order: round s (offsets 64 s .. 64 s +
-63) of row 0, row 1, .. row qm-1, then round s + 1. Within a segment, offsets
-ascend.
+Every port is synchronous to ``i_clk``. AXI signals follow AMBA AXI4 and
+AXI4-Lite, and a transfer happens in a cycle in which valid and ready are
+both high.
 
-Rate recovery
--------------
+Clock, reset and interrupt
+~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Index e maps to the circular-buffer position reached after e steps of the
-sequence that starts at k0, skips filler positions and wraps from Ncb - 1 to
-0. Each LLR is added to the soft buffer as soft[p] = sat127(soft[p] + y) in
-the segment order above. Unwritten positions are 0. The received-column map
-has bit c set when any position of CB column c was written in this
-transmission. kernel_final = (k0 = 0) and (E <= Ncb - number of filler
-positions below Ncb).
+=============  =====  =====  ==================================================
+Port           Dir    Width  Description
+=============  =====  =====  ==================================================
+``i_clk``      in     1      Clock, 333 MHz.
+``i_rst_n``    in     1      Synchronous reset, active low.
+``o_irq``      out    1      Level interrupt, active high.
+=============  =====  =====  ==================================================
 
-HARQ combining
---------------
+Register slave (AXI4-Lite)
+~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-With harq_en = 0 there is no HARQ traffic and the combined value is the soft
-value. With harq_en = 1 the process header is read once per transport block.
-The stored buffer counts as empty (flush) when the state is not VALID, the
-stored ndi differs from the descriptor's, harq_flush is set, or any of bg2,
-Zc, C, A or compand differs from the descriptor. Otherwise the stored map of
-each block is used. Combined value = sat127(stored + new) where stored is 0
-for a column not in the stored map and new is 0 for a column not received
-now. Columns received now are written back. The new stored map is stored map
-OR received map. The header is written with state UPDATING (other fields as
-new) before the first data write of the transport block, after that write's
-response, and with state VALID only when every data write had an OKAY
-response. With compand the stored form is cmp_encode(combined) and the
-decoder still gets the uncompanded combined value.
+=========================  =====  =====  ========================================
+Port                       Dir    Width  Description
+=========================  =====  =====  ========================================
+``i_s_axil_awvalid``       in     1      Write address valid.
+``o_s_axil_awready``       out    1      Write address ready.
+``i_s_axil_awaddr``        in     12     Write byte address. Bits 1:0 are ignored.
+``i_s_axil_wvalid``        in     1      Write data valid.
+``o_s_axil_wready``        out    1      Write data ready.
+``i_s_axil_wdata``         in     32     Write data.
+``i_s_axil_wstrb``         in     4      Write strobes. Ignored, every write is a
+                                         full 32-bit write.
+``o_s_axil_bvalid``        out    1      Write response valid.
+``i_s_axil_bready``        in     1      Write response ready.
+``o_s_axil_bresp``         out    2      Always OKAY.
+``i_s_axil_arvalid``       in     1      Read address valid.
+``o_s_axil_arready``       out    1      Read address ready.
+``i_s_axil_araddr``        in     12     Read byte address. Bits 1:0 are ignored.
+``o_s_axil_rvalid``        out    1      Read data valid.
+``i_s_axil_rready``        in     1      Read data ready.
+``o_s_axil_rdata``         out    32     Read data.
+``o_s_axil_rresp``         out    2      Always OKAY.
+=========================  =====  =====  ========================================
 
-HARQ buffer: beat 0 is the header. Byte 0 = {3'b0, compand, bg2, ndi,
-state[1:0]}, state 0 EMPTY, 1 VALID, 2 UPDATING, byte 1 = C, bytes 2-3 = Zc,
-bytes 4-6 = A, the rest 0. The stored map of block r is the 128-bit
-little-endian field at byte 64 + 16 r, bit c for CB column c. Soft data
-starts at byte 2560. Column c of block r starts at byte 2560 + r S + c W 64
-with W = ceil(Zc / 64) (8-bit) or ceil(5 Zc / 512) (compand) beats per
-column and S = 66 W 64 (BG1) or 50 W 64 (BG2). 8-bit: byte p of the column
-holds position p. Compand: bits [5 p + 4 : 5 p] of the column's
-little-endian bit string hold position p. Bytes past Zc positions are 0.
+Host master (AXI4, 512-bit)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Companded format: a 5-bit code {sign, index}. Levels for index 0..15 are 0,
-1, 2, 3, 4, 5, 6, 7, 8, 10, 12, 15, 19, 24, 31, 40. Encode picks the largest
-level not above |x|, with sign 1 for negative x and never for index 0.
+This port reads descriptors and writes decoded output and completion
+entries.
 
-Channel values
---------------
+=============================  =====  =====  ====================================
+Port                           Dir    Width  Description
+=============================  =====  =====  ====================================
+``o_m_axi_host_awvalid``       out    1      Write address valid.
+``i_m_axi_host_awready``       in     1      Write address ready.
+``o_m_axi_host_awid``          out    4      1 for output, 2 for completions.
+``o_m_axi_host_awaddr``        out    64     Byte address, 64-byte aligned.
+``o_m_axi_host_awlen``         out    8      Beats minus one, at most 15.
+``o_m_axi_host_awsize``        out    3      Always 6 (64 bytes).
+``o_m_axi_host_awburst``       out    2      Always INCR.
+``o_m_axi_host_awcache``       out    4      Always 4'b0011.
+``o_m_axi_host_awprot``        out    3      Always 3'b000.
+``o_m_axi_host_wvalid``        out    1      Write data valid.
+``i_m_axi_host_wready``        in     1      Write data ready.
+``o_m_axi_host_wdata``         out    512    Write data, byte b in bits 8b+7:8b.
+``o_m_axi_host_wstrb``         out    64     Byte strobes.
+``o_m_axi_host_wlast``         out    1      Last beat of a burst.
+``i_m_axi_host_bvalid``        in     1      Write response valid.
+``o_m_axi_host_bready``        out    1      Write response ready.
+``i_m_axi_host_bid``           in     4      Response ID.
+``i_m_axi_host_bresp``         in     2      OKAY, or an error (any other value).
+``o_m_axi_host_arvalid``       out    1      Read address valid.
+``i_m_axi_host_arready``       in     1      Read address ready.
+``o_m_axi_host_arid``          out    4      Always 0 (descriptors).
+``o_m_axi_host_araddr``        out    64     Byte address, 64-byte aligned.
+``o_m_axi_host_arlen``         out    8      Always 0, one descriptor per read.
+``o_m_axi_host_arsize``        out    3      Always 6.
+``o_m_axi_host_arburst``       out    2      Always INCR.
+``o_m_axi_host_arcache``       out    4      Always 4'b0011.
+``o_m_axi_host_arprot``        out    3      Always 3'b000.
+``i_m_axi_host_rvalid``        in     1      Read data valid.
+``o_m_axi_host_rready``        out    1      Read data ready.
+``i_m_axi_host_rid``           in     4      Read ID.
+``i_m_axi_host_rdata``         in     512    Read data.
+``i_m_axi_host_rresp``         in     2      OKAY, or an error.
+``i_m_axi_host_rlast``         in     1      Last beat.
+=============================  =====  =====  ====================================
 
-ch = clamp(combined, -31, 31). Filler positions are +31. Unreceived
-positions and punctured columns 0 and 1 are 0.
+HARQ master (AXI4, 512-bit)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Decoder
--------
+This port reads and writes HARQ buffers. Its signals are those of the host
+master with ``harq`` in place of ``host``, with these differences: every
+ARID and AWID is 0, and ARLEN and AWLEN range from 0 to 15.
 
-Kernel columns are 0..25 (BG1) or 0..13 (BG2). The extension column of row
-r >= 4 is 22 + r (BG1) or 10 + r (BG2). Row r >= 4 is active when its
-extension column is in (stored map OR received map). Rows are processed in
-the layer order (core rows first, then active extension rows in the
-generated order). Per row and lane (rotated frame, row lane l sees column
-lane (l + shift) mod Zc):
+LLR stream (AXI4-Stream)
+~~~~~~~~~~~~~~~~~~~~~~~~
 
-* c2v_old of every row is 0 at block start.
-* v2c = sat127(APP - c2v_old) for a kernel column, v2c = ch for the
-  extension column. APP starts as the column's ch.
-* m = |v2c|, min1 = smallest m, idx = its column, min2 = smallest m of the
-  other columns, sign product of all v2c < 0.
-* Normalized: s(m) = min(63, floor(3 m / 4)). Offset: s(m) = min(63,
-  max(0, m - ms_offset)).
-* c2v_new = sign * (s(min2) for idx, s(min1) for the others), sign =
-  sign product XOR own sign.
-* APP_new = sat127(v2c + c2v_new). The extension column is not stored.
-* Hard decision = 1 when negative. For the extension column hd = (ch +
-  c2v_new) < 0.
+===========================  =====  =====  ======================================
+Port                         Dir    Width  Description
+===========================  =====  =====  ======================================
+``i_s_axis_llr_tvalid``      in     1      Beat valid.
+``o_s_axis_llr_tready``      out    1      Beat ready.
+``i_s_axis_llr_tdata``       in     512    64 signed 8-bit LLRs, LLR l in bits
+                                           8l+7:8l.
+``i_s_axis_llr_tuser``       in     16     Job tag, read on the first beat of a
+                                           packet.
+``i_s_axis_llr_tlast``       in     1      Last beat of a packet.
+===========================  =====  =====  ======================================
 
-Verdict of an iteration: every row of the iteration had even parity of its
-hard decisions in every lane < Zc when written, no kernel column write after
-the first write of that column in the iteration changed any hard decision,
-and the CRC over bits 0..K'-1 of the hard decisions at the end of the
-iteration (bit k = column k / Zc, lane k mod Zc) has a zero remainder.
-The CRC is CRC24B when C > 1, else CRC24A (tb_crc24) or CRC16.
+Bus rules
+---------
 
-With early_term the block ends after the first passing iteration or after
-max_iter iterations. Without it exactly max_iter iterations run. The result is
-the hard decisions at the end of the last iteration. The status reports
-crc_ok = CRC of the result and iters = iterations run, pre-iterations
-included. Pre-iterations: with early_term, kernel_final and pre_iter > 0,
-up to pre_iter iterations of the four core rows run first, each with its own
-verdict over the core rows.
+Every burst on either master is INCR with 64-byte beats, holds at most 16
+beats and never crosses a 4 KB boundary. A run of consecutive beats is cut
+into bursts greedily: each burst ends at the earliest of the sixteenth beat,
+the end of the run and the next 4 KB boundary.
 
-Output
-------
+Write data follows the order of the write addresses. A unit issues a write
+address only when it holds every data beat of that burst in its own write
+buffer, and it never presents write data of a burst before that burst's
+address. A started write burst therefore completes even while the rest of
+the pipeline is stalled or quiesced.
 
-For C = 1 the transport block is bits 0..A-1 of the block. For C > 1 block
-r contributes bits 0..K'-25 and the concatenation is A + L bits. The
-transport-block CRC is checked over A + L bits (CRC24A when A > 3824, else
-CRC16). Byte n at out_addr + n holds bits 8 n .. 8 n + 7, bit 8 n in the
-MSB. ceil(A / 8) bytes are written in INCR bursts of at most 16 beats that
-never cross 4 KB, with strobes on the last beat.
+The HARQ master keeps at most 8 read bursts and 8 write bursts outstanding,
+and issues a read only when its read data buffer has room for the whole
+burst. On the host master, output writes (ID 1) and completion writes
+(ID 2) are arbitrated a whole burst at a time, and responses are matched by
+ID. The memory may return responses of different IDs in any order. Responses
+of one ID return in request order, as AXI4 requires.
 
-Completion entry (256 bytes at cmpl_base + 256 index)
------------------------------------------------------
+Registers
+---------
 
-Bytes 0-1 tag, byte 2 flags (bit 0 desc_err, 1 len_err, 2 harq_err, 3
-out_err, 4 tb_crc_ok, 5 every block's crc_ok), byte 3 C (0 on desc_err),
-bytes 4-5 sum of iteration counts, bytes 8-15 cookie, byte 64 + r status of
-block r (bit 7 crc_ok, bits 6:0 iteration count), all other bytes 0.
+The register file is at byte offsets 0x000 to 0xFFF of the AXI4-Lite slave.
+Reads of unlisted offsets return 0, and writes to them or to read-only
+registers are ignored. Every response is OKAY.
+
+=========  ===================  ======  ============  =============================
+Offset     Name                 Access  Reset         Description
+=========  ===================  ======  ============  =============================
+0x000      ``ID``               RO      0x594D4C44    Block identifier ("YMLD").
+0x004      ``VERSION``          RO      0x00010000    Major 1 in bits 31:16, minor
+                                                      0 in bits 15:0.
+0x008      ``BUILD``            RO      build         Build parameters.
+0x010      ``CONTROL``          RW      0             Enable and soft reset.
+0x014      ``STATUS``           RO      0             Activity and sticky errors.
+0x020      ``DESC_BASE_LO``     RW      0             Descriptor ring base, bits
+                                                      31:6 (bits 5:0 read 0).
+0x024      ``DESC_BASE_HI``     RW      0             Descriptor ring base, bits
+                                                      63:32.
+0x028      ``DESC_SIZE``        RW      0             Descriptor ring entries.
+0x02C      ``DESC_PROD``        RW      0             Descriptor producer index.
+0x030      ``DESC_CONS``        RO      0             Descriptor fetch index.
+0x040      ``CMPL_BASE_LO``     RW      0             Completion ring base, bits
+                                                      31:8 (bits 7:0 read 0).
+0x044      ``CMPL_BASE_HI``     RW      0             Completion ring base, bits
+                                                      63:32.
+0x048      ``CMPL_SIZE``        RW      0             Completion ring entries.
+0x04C      ``CMPL_PROD``        RO      0             Completion producer index.
+0x050      ``CMPL_CONS``        RW      0             Completion consumer index.
+0x060      ``IRQ_STATUS``       W1C     0             Interrupt causes.
+0x064      ``IRQ_ENABLE``       RW      0             Interrupt cause enables.
+0x070      ``ERR_TAG``          WC      0             Packets dropped for a wrong
+                                                      tag.
+0x074      ``ERR_DESC``         WC      0             Completions with desc_err.
+0x078      ``ERR_LENGTH``       WC      0             Completions with len_err.
+0x07C      ``ERR_HARQ``         WC      0             Completions with harq_err.
+0x080      ``ERR_WRITE``        WC      0             Error responses to host
+                                                      writes.
+0x090      ``PERF_BLOCKS``      WC      0             Code blocks decoded.
+0x094      ``PERF_ITERS``       WC      0             Iterations run.
+0x098      ``PERF_BUSY``        WC      0             Cycles with ``STATUS.BUSY``.
+=========  ===================  ======  ============  =============================
+
+RO registers ignore writes. W1C bits are cleared by writing 1 and keep
+their value for a written 0. A WC register is cleared to 0 by any write,
+whatever the data. Every counter is 32 bits wide and wraps from
+0xFFFFFFFF to 0. Unlisted bits read 0 and ignore writes.
+
+Register fields
+~~~~~~~~~~~~~~~
+
+=================  =======  ==================  ======  ===========================
+Register           Bits     Field               Access  Description
+=================  =======  ==================  ======  ===========================
+``BUILD``          9:0      ``Z_MAX``           RO      Value of ``Z_MAX``.
+``BUILD``          16       ``DUAL_ISSUE``      RO      Value of ``DUAL_ISSUE``.
+``BUILD``          17       ``HARQ_COMPAND``    RO      Value of ``HARQ_COMPAND``.
+``CONTROL``        0        ``ENABLE``          RW      Descriptor fetch is allowed.
+``CONTROL``        1        ``SOFT_RESET``      W1S     Writing 1 starts a soft
+                                                        reset. Reads 1 until it
+                                                        has ended, then clears
+                                                        itself.
+``STATUS``         0        ``BUSY``            RO      A descriptor read is
+                                                        outstanding, a fetched
+                                                        descriptor has no posted
+                                                        completion yet, or a burst
+                                                        is outstanding on either
+                                                        master.
+``STATUS``         1        ``SRST``            RO      A soft reset is in progress
+                                                        (same as
+                                                        ``CONTROL.SOFT_RESET``).
+``STATUS``         2        ``RING_HALTED``     RO      Descriptor fetch stopped on
+                                                        a read error. Cleared by a
+                                                        soft reset.
+``STATUS``         3        ``CMPL_WRITE_ERR``  RO      A completion write had an
+                                                        error response. Sticky,
+                                                        cleared by a soft reset.
+``DESC_SIZE``      16:0     ``SIZE``            RW      Entries, 1 to 65536. A
+                                                        value of 0 or above 65536
+                                                        leaves the ring unused.
+``CMPL_SIZE``      16:0     ``SIZE``            RW      As ``DESC_SIZE``.
+``DESC_PROD``      15:0     ``INDEX``           RW      Next entry software will
+                                                        fill.
+``DESC_CONS``      15:0     ``INDEX``           RO      Next entry to fetch.
+``CMPL_PROD``      15:0     ``INDEX``           RO      Next entry to be written.
+``CMPL_CONS``      15:0     ``INDEX``           RW      Next entry software will
+                                                        read.
+``IRQ_STATUS``     0        ``CMPL``            W1C     ``CMPL_PROD`` advanced.
+``IRQ_STATUS``     1        ``TAG_DROP``        W1C     A packet was dropped for a
+                                                        wrong tag.
+``IRQ_STATUS``     2        ``RING_HALT``       W1C     Descriptor fetch halted on
+                                                        a read error.
+``IRQ_STATUS``     3        ``CMPL_WRITE_ERR``  W1C     A completion write had an
+                                                        error response.
+``IRQ_ENABLE``     3:0      ``ENABLE``          RW      One enable per cause, same
+                                                        bit positions.
+=================  =======  ==================  ======  ===========================
+
+A write of ``DESC_PROD`` or ``CMPL_CONS`` with a value not below the ring's
+size is ignored. Program a ring's base and size before you set
+``CONTROL.ENABLE`` or after a soft reset, while ``STATUS.BUSY`` is 0. A
+change at any other time is not supported. The descriptor ring base must be
+64-byte aligned and the completion ring base 256-byte aligned, which the
+read-only low bits enforce.
+
+``o_irq`` is the OR of the bits of ``IRQ_STATUS AND IRQ_ENABLE``, taken
+from the register outputs, so it rises in the cycle after the event that
+sets a cause and falls in the cycle after the write that clears it.
+
+Counter events
+~~~~~~~~~~~~~~
+
+==================  =====================================================================
+Counter             Increments by one
+==================  =====================================================================
+``ERR_TAG``         when a packet starts to be dropped for a tag mismatch
+``ERR_DESC``        when ``CMPL_PROD`` advances past a completion with desc_err
+``ERR_LENGTH``      when ``CMPL_PROD`` advances past a completion with len_err
+``ERR_HARQ``        when ``CMPL_PROD`` advances past a completion with harq_err
+``ERR_WRITE``       for every non-OKAY write response on the host master (output and
+                    completion writes)
+``PERF_BLOCKS``     when the per-block status of a code block reaches the completion
+                    logic
+``PERF_ITERS``      by that block's iteration count instead of one, at the same time
+``PERF_BUSY``       in every cycle with ``STATUS.BUSY`` set
+==================  =====================================================================
 
 Rings
 -----
 
-DESC_SIZE and CMPL_SIZE are entry counts (1 to 65536). Software writes
-DESC_PROD. The block fetches entry DESC_CONS while DESC_CONS != DESC_PROD
-and CONTROL.ENABLE, and DESC_CONS advances when the entry's read data has
-arrived. The completion ring is full when (CMPL_PROD + 1) mod CMPL_SIZE =
-CMPL_CONS. CMPL_PROD advances after the completion write's response.
-o_irq = OR of (IRQ_STATUS AND IRQ_ENABLE). IRQ_STATUS is write-1-to-clear,
-and a hardware set wins over a clear in the same cycle.
+Descriptor ``i`` is at ``DESC_BASE + 64 i``. While ``CONTROL.ENABLE`` is 1,
+no soft reset is in progress, the ring is not halted and ``DESC_CONS``
+differs from ``DESC_PROD``, the block reads entry ``DESC_CONS`` with a
+single-beat read. Several reads may be outstanding, and they are issued in
+ring order. ``DESC_CONS`` advances, wrapping from size - 1 to 0, when the
+entry's read data has arrived with an OKAY response. Entries from
+``DESC_CONS`` up to ``DESC_PROD`` belong to the block, and you must not
+rewrite one before ``DESC_CONS`` has passed it. You only ever advance
+``DESC_PROD``. A ring of size n holds at most n - 1 pending descriptors.
 
-Registers: see REG_* in the package. CONTROL bit 0 ENABLE, bit 1
-SOFT_RESET (self-clearing). STATUS bit 0 busy, bit 1 soft reset in
-progress, bit 2 ring halted, bit 3 completion write error (sticky). BUILD
-bits 9:0 Z_MAX, bit 16 DUAL_ISSUE, bit 17 HARQ_COMPAND. Error counters count
-events and are cleared by a write. While a soft reset is in progress the
-register slave accepts no write (AWREADY and WREADY low) and serves reads.
-Soft reset clears DESC_PROD, DESC_CONS, CMPL_PROD and CMPL_CONS.
+Completion ``i`` is at ``CMPL_BASE + 256 i`` and is written as one 4-beat
+burst with every strobe set. The completion ring is full when
+(``CMPL_PROD`` + 1) mod ``CMPL_SIZE`` = ``CMPL_CONS``. A completion is
+written only when the ring is not full and only after every output write
+and every HARQ write of its transport block has its response.
+``CMPL_PROD`` advances after the completion write's own response, and
+``IRQ_STATUS.CMPL`` is set in the same cycle.
+
+Descriptor
+----------
+
+A descriptor is 64 bytes with little-endian fields.
+
+=========  ======  ===============  =============================================
+Byte       Bits    Field            Meaning
+=========  ======  ===============  =============================================
+0-1        15:0    ``tag``          Must equal TUSER of the LLR packet.
+2          0       ``bg2``          0 for base graph 1, 1 for base graph 2.
+2          1       ``ndi``          New-data indicator.
+2          2       ``harq_flush``   The stored buffer counts as empty. Set it for
+                                    every first transmission.
+2          3       ``harq_en``      0 means no HARQ traffic for this job.
+2          4       ``compand``      5-bit HARQ storage. Legal only when
+                                    ``HARQ_COMPAND`` is 1.
+2          5       ``early_term``   Early termination.
+2          6       ``offset_ms``    0 for normalized (0.75) min-sum, 1 for offset
+                                    min-sum.
+2          7       ``lbrm``         Limited-buffer rate matching.
+3          3:0     ``qm``           Modulation order, 1, 2, 4, 6 or 8.
+3          6:4     ``nl``           Layers, 1 to 4.
+4          1:0     ``rv``           Redundancy version.
+4          5:4     ``pre_iter``     Kernel pre-iterations, 0 to 2.
+5          5:0     ``max_iter``     Maximum iterations, 1 to 63.
+6          3:0     ``ms_offset``    Beta of offset min-sum.
+7          7:0     ``llr_scale``    Unsigned LLR scale, 32 means 1.0.
+8-11       23:0    ``tbs``          A, transport-block size in bits.
+12-15      31:0    ``g``            G, LLRs of the transport block.
+16-19      31:0    ``tbs_lbrm``     TBS_LBRM for Ncb.
+24-31      63:0    ``out_addr``     Output address, 64-byte aligned.
+32-39      63:0    ``harq_addr``    HARQ buffer address, 64-byte aligned when
+                                    ``harq_en`` is set.
+40-47      63:0    ``cookie``       Returned in the completion.
+=========  ======  ===============  =============================================
+
+Bytes 20 to 23 and 48 to 63 are reserved, and so are the bits of bytes 3 to
+11 not listed. The block ignores them. ``harq_flush`` and ``ndi`` are
+ignored when ``harq_en`` is 0.
+
+A descriptor is illegal when any of these holds:
+
+* ``qm`` is not 1, 2, 4, 6 or 8, or ``nl`` is not 1 to 4;
+* ``tbs`` is 0 or not a multiple of 8;
+* no lifting size gives Kb Zc >= K', or Zc exceeds ``Z_MAX``;
+* BG2 with K' above 3840, B' not a multiple of C, or C above 152;
+* ``g`` is 0 or not a multiple of ``qm`` ``nl``, or G' is below C (a block
+  would get E = 0);
+* E above 2^24 - 1;
+* ``max_iter`` is 0 or ``pre_iter`` is 3;
+* ``out_addr`` not 64-byte aligned, or ``harq_en`` with ``harq_addr`` not
+  64-byte aligned;
+* ``compand`` set in a build with ``HARQ_COMPAND`` = 0 (whatever
+  ``harq_en``);
+* ``lbrm`` set with ``tbs_lbrm`` = 0.
+
+An illegal descriptor is not decoded and causes no HARQ or output traffic.
+Its packet is taken from the stream as usual (its tag must match) and
+dropped up to TLAST whatever its length, and its completion reports
+desc_err alone.
+
+Transport-block derivation
+--------------------------
+
+The block derives these values from the descriptor (TS 38.212 clauses
+5.2.2, 5.3.2 and 5.4.2.1). A is ``tbs``.
+
+* B = A + 24 if A > 3824, else A + 16. The transport-block CRC is CRC24A
+  when A > 3824 (tb_crc24), else CRC16, and L is 24 or 16.
+* Kcb = 8448 (BG1) or 3840 (BG2). If B <= Kcb then C = 1 and B' = B, else
+  C = ceil(B / (Kcb - 24)) and B' = B + 24 C. K' = B' / C.
+* Kb = 22 for BG1. For BG2, Kb = 10 if B > 640, 9 if B > 560, 8 if B > 192,
+  else 6. Zc is the smallest of the 51 lifting sizes with Kb Zc >= K', and
+  iLS is its set index.
+* K = 22 Zc (BG1) or 10 Zc (BG2), F = K - K', N = 66 Zc (BG1) or 50 Zc
+  (BG2).
+* Ncb = N, or with ``lbrm`` Ncb = min(N, floor(3 tbs_lbrm / (2 C))).
+* k0 = 0 for rv 0, else floor(n Ncb / N) Zc with n = 17, 33, 56 (BG1) or
+  13, 25, 43 (BG2) for rv 1, 2, 3.
+* G' = g / (nl qm). Blocks r < num_lo = C - (G' mod C) get
+  E = nl qm floor(G' / C) (e_lo), the others E = nl qm ceil(G' / C) (e_hi).
+
+Circular-buffer position p (0 <= p < Ncb) is code-block bit p + 2 Zc, that
+is base-graph column 2 + floor(p / Zc), lane p mod Zc. CB column c is
+base-graph column c + 2, so a BG1 block has CB columns 0 to 65 and a BG2
+block CB columns 0 to 49. Filler positions are K' - 2 Zc <= p < K - 2 Zc.
+
+Numeric formats
+---------------
+
+=========================  =======================  =============================
+Quantity                   Format                   Range
+=========================  =======================  =============================
+Input LLR x                8-bit two's complement   -128 to 127
+``llr_scale``              8-bit unsigned           0 to 255, 32 is 1.0
+Scaled, soft, combined     8-bit two's complement   -127 to 127
+Stored HARQ value          8-bit two's complement,  -127 to 127, or companded
+                           or 5-bit code            levels -40 to 40
+Channel LLR ch             6-bit two's complement   -31 to 31
+APP, v2c                   8-bit two's complement   -127 to 127
+c2v magnitude              6-bit unsigned           0 to 63
+c2v                        sign and magnitude       -63 to 63
+``ms_offset``              4-bit unsigned           0 to 15
+Iteration count            7-bit unsigned           0 to 65
+=========================  =======================  =============================
+
+sat127 clamps to [-127, 127] and sat31 to [-31, 31]. A positive LLR favours
+bit 0. Divisions below are exact integer divisions, and floor rounds toward
+minus infinity.
+
+LLR stream
+----------
+
+LLR n of a packet is in beat floor(n / 64), bits [8 l + 7 : 8 l] with
+l = n mod 64. A packet belongs to the oldest descriptor that has not yet
+received its packet (the head descriptor), and its tag is TUSER of its
+first beat. TUSER of later beats is ignored. The packet should hold
+ceil(G / 64) beats. LLRs past G in its last beat are ignored.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - No descriptor waiting at a packet's first beat
+     - TREADY stays low, and the packet waits.
+   * - Tag equals the head descriptor's tag
+     - The packet feeds that transport block.
+   * - Tag differs from the head descriptor's tag
+     - The packet is dropped up to TLAST, ``ERR_TAG`` counts it and ``IRQ_STATUS.TAG_DROP`` is set. The head descriptor keeps waiting.
+   * - Fewer than ceil(G / 64) beats
+     - The missing LLRs count as zero, and the completion reports len_err.
+   * - More than ceil(G / 64) beats
+     - The beats after the ceil(G / 64)th are dropped up to TLAST, and the completion reports len_err.
+   * - Head descriptor is illegal
+     - The packet (matching tag) is dropped up to TLAST, without len_err.
+
+A packet dropped for a wrong tag is lost. If it belonged to a later
+descriptor, that descriptor waits until a packet with its tag arrives, and
+you recover with a soft reset.
+
+Scaling. Every LLR is scaled as
+y = sat127(floor((x llr_scale + 16) / 32)).
+
+De-interleaving. Block r takes the next E_r scaled LLRs of the packet, in
+block order. Within the block, LLR f[i qm + j] is row j at offset i, and
+its rate-matching index is e = j E / qm + i. The block emits segments of up
+to 64 consecutive offsets of one row in this order: round s (offsets 64 s to
+64 s + 63) of row 0, row 1 and so on up to row qm - 1, then round s + 1.
+Within a segment, offsets ascend. The last round of each row may be shorter
+than 64 offsets.
+
+Rate recovery
+-------------
+
+The positions visited by rate recovery are the sequence k0, k0 + 1, up to
+Ncb - 1, then 0, 1 and onwards, repeated cyclically, with every filler
+position removed. Index e maps to element e (counting from 0) of that
+sequence. Each LLR is added to the soft buffer as
+soft[p] = sat127(soft[p] + y), in the segment order above. This order
+decides the result when E exceeds Ncb minus the filler count and a position
+is written more than once. Positions never written hold 0.
+
+The received map of a block has bit c set when any position of CB column c
+was written in this transmission.
+
+The block's kernel is final when
+
+  kernel_final = (k0 = 0) and (E <= Ncb - Nf),
+
+where Nf = max(0, min(Ncb, K - 2 Zc) - (K' - 2 Zc)) is the number of filler
+positions below Ncb. kernel_final decides whether pre-iterations run
+(see Decoder), and it depends only on the descriptor.
+
+HARQ soft buffer
+----------------
+
+Buffer layout
+~~~~~~~~~~~~~
+
+A HARQ buffer at ``harq_addr`` holds a 2560-byte process header followed by
+the soft data of the transport block's C code blocks. Its size is
+2560 + C S bytes, with S defined below. Two descriptors name the same HARQ
+buffer when their ``harq_addr`` is equal. Buffers with different addresses
+must not overlap.
+
+==============  =============================================================
+Bytes           Content
+==============  =============================================================
+0               {3'b0, compand, bg2, ndi, state[1:0]}. State 0 EMPTY, 1 VALID,
+                2 UPDATING, 3 counts as EMPTY.
+1               C
+2-3             Zc, little-endian
+4-6             A, little-endian
+7-63            0
+64 + 16 r       Stored map of block r, 128 bits little-endian, bit c for CB
+                column c. Bits above the last CB column are 0.
+2496-2559       0 (header padding)
+2560            Soft data
+==============  =============================================================
+
+Column c of block r starts at byte 2560 + r S + 64 c W, where W is the
+number of 64-byte beats per column and S the bytes per block:
+
+============  ====================  ===============  ===============
+Storage       W                     S (BG1)          S (BG2)
+============  ====================  ===============  ===============
+8-bit         ceil(Zc / 64)         66 W 64          50 W 64
+Companded     ceil(5 Zc / 512)      66 W 64          50 W 64
+============  ====================  ===============  ===============
+
+In 8-bit storage byte p of the column holds position p as a two's
+complement value. In companded storage bits [5 p + 4 : 5 p] of the column's
+little-endian bit string hold the code of position p (bit b of the string is
+bit b mod 8 of byte floor(b / 8)). Bytes and bits past the Zc positions of a
+column are written as 0. Filler positions are stored as 0.
+
+Companded format
+~~~~~~~~~~~~~~~~
+
+A code is 5 bits, {sign, index}, with the sign in bit 4 and the index in
+bits 3:0. The index selects a magnitude level:
+
+=======  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==
+Index    0   1   2   3   4   5   6   7   8   9   10  11  12  13  14  15
+Level    0   1   2   3   4   5   6   7   8   10  12  15  19  24  31  40
+=======  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==
+
+Encoding picks the largest level not above the magnitude of x, with sign 1 for a negative
+x and never for index 0. Decoding gives the level, negated when the sign is
+1.
+
+Combining
+~~~~~~~~~
+
+With ``harq_en`` = 0 there is no HARQ traffic, and the combined value is the
+soft value. With ``harq_en`` = 1 the header is read once per transport
+block, and the stored buffer counts as empty (flush) for all C blocks when
+any of these holds:
+
+* the state is not VALID;
+* the stored ndi differs from the descriptor's;
+* ``harq_flush`` is set;
+* the stored bg2, Zc, C, A or compand differs from the descriptor's
+  derived value;
+* the header read had an error response.
+
+Otherwise each block uses its stored map. After a flush every stored map
+counts as 0. The combined value of position p is
+sat127(stored + new), where stored is the decoded stored value (0 for a
+column not in the stored map) and new is the soft value (0 for a column not
+received now). Columns received now are written back, in 8-bit storage as
+the combined value and in companded storage as its code. Columns valid only
+in the stored map are read but not written. The new stored map is the
+stored map OR the received map. The decoder always gets the combined value
+before companding.
+
+HARQ transactions
+~~~~~~~~~~~~~~~~~
+
+The HARQ master handles the transport blocks in descriptor order and issues
+the transactions of one transport block in this order on each channel:
+
+===  =====  ======================================================================
+No.  Chan   Transaction
+===  =====  ======================================================================
+1    read   Header, beats 0 to ceil(C / 4) at ``harq_addr``.
+2    write  Header beat 0 with state UPDATING and the new ndi, bg2, compand, C,
+            Zc and A. Issued after the flush decision.
+3    read   Stored data. For each block in order, each maximal run of consecutive
+            columns in its stored map.
+4    write  Soft data. For each block in order, each maximal run of consecutive
+            columns in its received map. Issued only after write 2 has its
+            response.
+5    write  Map beats 1 to ceil(C / 4) with the new stored maps, after the data
+            writes of the last block and only after write 2 has its response.
+6    write  Header beat 0 with state VALID, issued only after every write of
+            steps 4 and 5 has an OKAY response.
+===  =====  ======================================================================
+
+Runs never span two blocks, and each run is cut into bursts by the bus
+rule. Every HARQ write has every strobe set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Event
+     - Outcome
+   * - Error response on the header read
+     - The header counts as EMPTY (flush), and the completion reports harq_err.
+   * - Error response on any beat of a stored-data read burst
+     - The stored data of every beat of that burst counts as 0, and the completion reports harq_err.
+   * - Error response on write 2 (UPDATING)
+     - Steps 4 to 6 are skipped. Decoding continues with the combined values, and the completion reports harq_err.
+   * - Error response on a write of step 4 or 5
+     - Step 6 is skipped, so the header stays UPDATING and the next use flushes. The completion reports harq_err.
+   * - Soft reset after write 2
+     - Issued bursts complete, no new burst is issued, and the header stays UPDATING.
+
+A HARQ buffer is busy from the moment its transport block enters the HARQ
+unit until its last write has a response (write 6, or the last write issued
+when a step was skipped). A later descriptor that names the same buffer
+waits until the buffer is no longer busy before any of its own
+transactions, header read included, so it reads what the earlier
+transport block wrote. Because transport blocks pass the HARQ unit in order,
+the wait also holds back every later transport block.
+
+Channel values
+--------------
+
+The decoder sees ch = sat31(combined) at every received or stored position,
++31 at filler positions and 0 at positions of columns in neither map and at
+punctured base-graph columns 0 and 1.
+
+Decoder
+-------
+
+Kernel columns are base-graph columns 0 to 25 (BG1) or 0 to 13 (BG2). Row r
+from 4 upward has the extension column 22 + r (BG1) or 10 + r (BG2), that
+is CB column 20 + r or 8 + r. Row r >= 4 is active when its extension
+column is in the stored map OR the received map of the block. Inactive rows
+are never processed. The shift of a circulant is V mod Zc, with V from TS
+38.212 Tables 5.3.2-2 and 5.3.2-3 for the set index iLS.
+
+Layer order
+~~~~~~~~~~~
+
+An iteration processes the four core rows first and then the active
+extension rows, in the order of the table below. Row 1 comes first in both
+graphs because it touches column 0 but not column 1, so no core row meets
+both punctured columns before one of them has been updated. The extension
+order minimizes read-after-write stalls and was checked against the
+cycle-accurate schedule model before it was frozen.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Graph
+     - Core rows
+     - Extension rows
+   * - BG1
+     - 1, 2, 0, 3
+     - 4, 8, 19, 35, 40, 33, 42, 39, 38, 16, 34, 21, 7, 6, 10, 14, 12, 17, 23, 24, 29, 44, 37, 36, 27, 32, 31, 22, 41, 30, 43, 28, 25, 20, 18, 26, 11, 9, 5, 15, 13, 45
+   * - BG2
+     - 1, 0, 2, 3
+     - 4, 6, 31, 15, 28, 34, 38, 36, 17, 21, 16, 25, 9, 23, 26, 13, 33, 8, 7, 27, 5, 40, 10, 12, 11, 41, 39, 22, 32, 14, 30, 19, 20, 18, 24, 37, 35, 29
+
+The table is the constant ``LAYER_ROW`` of ``rtl/ym_bg_pkg.sv``, which the
+generator in ``rtl/gen`` writes, and the reference model takes the same
+list. Under ``DUAL_ISSUE`` the decoder issues two consecutive extension
+rows of this order in one cycle when they share no column. Rows that share
+no column commute, so the decoded bits, iteration counts and CRC flags equal
+those of the sequential order in every build.
+
+Min-sum
+~~~~~~~
+
+Per row and lane, in the rotated frame in which row lane l sees column lane
+(l + shift) mod Zc:
+
+* c2v_old of every row is 0 at the start of a block, and the APP value of
+  every kernel column starts as its ch.
+* v2c = sat127(APP - c2v_old) for a kernel column, and v2c = ch for the
+  extension column.
+* m is the magnitude of v2c. min1 is the smallest m of the row, idx its column, min2 the
+  smallest m of the other columns, and the sign product is the XOR of
+  (v2c < 0) over the row. A tie between columns gives the same result
+  whichever column is idx.
+* Normalized: s(m) = min(63, floor(3 m / 4)). Offset:
+  s(m) = min(63, max(0, m - ms_offset)).
+* c2v_new has the magnitude s(min2) for column idx and s(min1) for the
+  others. It is negative when the sign product XOR the column's own sign
+  (v2c < 0) is 1.
+* APP_new = sat127(v2c + c2v_new) for a kernel column. The extension
+  column is not stored.
+* The hard decision is 1 when the value is negative: APP_new < 0 for a
+  kernel column and ch + c2v_new < 0 for the extension column.
+
+Termination
+~~~~~~~~~~~
+
+After every iteration the block has a verdict. The iteration passes when
+all three hold:
+
+* every row processed in the iteration had even parity of its columns' hard
+  decisions in every lane below Zc at the moment it was written;
+* no kernel-column write after the first write of that column in the
+  iteration changed a hard decision;
+* the CRC over bits 0 to K' - 1 of the hard decisions at the end of the
+  iteration has a zero remainder, bit 0 first, with bit k taken from
+  base-graph column floor(k / Zc), lane k mod Zc in natural order. The CRC is
+  CRC24B when C > 1 and the transport-block CRC (CRC24A or CRC16) when C = 1.
+
+With ``early_term`` the block ends after the first passing iteration or
+after ``max_iter`` iterations. Without it exactly ``max_iter`` iterations
+run. The result is the hard decisions at the end of the last iteration run.
+
+Pre-iterations. When ``early_term``, kernel_final and ``pre_iter`` > 0 all
+hold, up to ``pre_iter`` pre-iterations run first. A pre-iteration processes
+the four core rows in their order, and its verdict covers those rows. A
+passing pre-iteration ends the block. Otherwise the full iterations follow
+with the state the pre-iterations left. Without ``early_term`` no
+pre-iteration runs.
+
+Iteration count. The per-block status reports the iterations run,
+pre-iterations included, and crc_ok, the CRC check of the result. A block
+ends within ``pre_iter`` + ``max_iter`` iterations.
+
+Decoded output
+--------------
+
+For C = 1 the transport block is bits 0 to A - 1 of the block's result. For
+C > 1 block r contributes bits 0 to K' - 25, and the concatenation holds
+A + L bits. The transport-block CRC is checked over those A + L bits
+(zero remainder), and for C = 1 it equals the block's crc_ok. Only the A
+data bits are written.
+
+Byte n at ``out_addr`` + n holds bits 8 n to 8 n + 7, bit 8 n in the most
+significant bit. The A / 8 bytes are written as one run of
+ceil(A / 512) beats, cut into bursts by the bus rule. Every beat has every
+strobe set, except the last beat, which strobes its bytes 0 to
+((A / 8 - 1) mod 64). Output is written for every legal descriptor,
+whatever its CRC, length or HARQ outcome.
+
+Completion entry
+----------------
+
+===========  ======  ==============================================================
+Byte         Bits    Content
+===========  ======  ==============================================================
+0-1          15:0    tag
+2            0       desc_err (``CST_DESC_ERR``)
+2            1       len_err (``CST_LEN_ERR``)
+2            2       harq_err (``CST_HARQ_ERR``)
+2            3       out_err, an output write had an error response (``CST_OUT_ERR``)
+2            4       tb_crc_ok (``CST_TB_CRC_OK``)
+2            5       every block's crc_ok (``CST_ALL_CB_OK``)
+3            7:0     C, 0 on desc_err
+4-5          15:0    Sum of the blocks' iteration counts
+8-15         63:0    cookie
+64 + r       7       crc_ok of block r, for r < C
+64 + r       6:0     Iteration count of block r, for r < C
+===========  ======  ==============================================================
+
+Every other byte is 0, including bits 7:6 of byte 2. A completion with
+desc_err has only the tag, bit 0 of byte 2 and the cookie set.
+
+Errors
+------
+
+=============================================  ======================================
+Condition                                      Response
+=============================================  ======================================
+Illegal descriptor                             No decode, no HARQ or output traffic.
+                                               The packet is dropped, and the
+                                               completion reports desc_err.
+Packet tag differs from the head descriptor's  The packet is dropped up to TLAST,
+                                               counted in ``ERR_TAG`` and reported in
+                                               ``IRQ_STATUS.TAG_DROP``.
+Packet shorter than ceil(G / 64) beats         Missing LLRs count as zero, len_err.
+Packet longer than ceil(G / 64) beats          Extra beats dropped to TLAST, len_err.
+Error response on a descriptor read            That entry is not consumed, the ring
+                                               halts (``STATUS.RING_HALTED``,
+                                               ``IRQ_STATUS.RING_HALT``). Descriptors
+                                               read before it proceed. Only a soft
+                                               reset restarts the ring.
+Error response on a HARQ read or write         As in HARQ transactions, harq_err.
+Error response on an output write              The completion reports out_err, and
+                                               ``ERR_WRITE`` counts it.
+Error response on a completion write           ``CMPL_PROD`` still advances and
+                                               ``IRQ_STATUS.CMPL`` is set. The
+                                               entry's content is unknown.
+                                               ``STATUS.CMPL_WRITE_ERR``,
+                                               ``IRQ_STATUS.CMPL_WRITE_ERR`` and
+                                               ``ERR_WRITE`` report it.
+Block CRC fails after the last iteration       The decoded bits are written, and the
+                                               per-block status has crc_ok 0.
+=============================================  ======================================
+
+A read error response is any RRESP other than OKAY, and a write error
+response any BRESP other than OKAY.
+
+Resets
+------
+
+Hard reset
+~~~~~~~~~~
+
+``i_rst_n`` low returns every register and all control state of the block
+to its reset value. While it is low, every valid and ready output and ``o_irq``
+are low, so no port accepts a transfer. Transactions in flight are
+abandoned, so you must reset the interconnect, the memories' AXI slaves and
+the LLR source together with the block. A response that arrives after the
+reset for a request made before it is a protocol error. A request presented
+in the first cycle after ``i_rst_n`` rises is served like any later one.
+
+Soft reset
+~~~~~~~~~~
+
+Writing 1 to ``CONTROL.SOFT_RESET`` starts a soft reset. It proceeds in two
+phases.
+
+During the quiesce phase descriptor fetch stops, no new burst is issued on
+either master, TREADY of the LLR stream is low, and the register slave
+accepts no write (AWREADY and WREADY low) while it still serves reads. The
+B response of the CONTROL write that started the soft reset is sent
+normally. Every outstanding burst finishes: read data is accepted and
+discarded, write bursts complete (their data is already held) and their
+responses are accepted. Counters and interrupt causes are updated for these
+responses as usual.
+
+When no burst is outstanding, the clear takes one cycle. It returns the data
+path, every FIFO, the HARQ busy state, ``DESC_PROD``, ``DESC_CONS``,
+``CMPL_PROD``, ``CMPL_CONS``, ``STATUS.RING_HALTED`` and
+``STATUS.CMPL_WRITE_ERR`` to their reset values and clears
+``CONTROL.SOFT_RESET``. The stream intake's in-packet flag survives, so a
+packet cut by the soft reset is dropped up to its TLAST afterwards, without
+waiting for a descriptor and without counting in ``ERR_TAG``. The soft reset
+keeps ``CONTROL.ENABLE``, the ring bases and sizes, ``IRQ_ENABLE``,
+``IRQ_STATUS`` and every counter.
+
+Jobs in flight at a soft reset get no completion and no further output or
+HARQ writes. A HARQ buffer whose write-back was cut keeps the state
+UPDATING, so its next use flushes rather than counting a transmission twice.
+Because every issued write burst already holds its data, the quiesce phase
+ends within the response latency of the memories and never waits on the
+pipeline. After the soft reset both rings are empty at index 0, and you
+restart by writing descriptors from entry 0 and then ``DESC_PROD``.
+
+Concurrent requests
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Requests that meet
+     - Outcome
+   * - ``DESC_PROD`` write while a descriptor fetch is under way
+     - The fetch completes and advances ``DESC_CONS``. The new value decides the next fetch. No entry is fetched twice or skipped.
+   * - W1C write of ``IRQ_STATUS`` in the cycle hardware sets the same bit
+     - The set wins and the bit stays 1.
+   * - Write of a counter in the cycle it increments
+     - The counter becomes the increment (1, or the iteration count for ``PERF_ITERS``).
+   * - AXI4-Lite read and write accepted in the same cycle, same or different address
+     - Both are served. The read returns the value before the write.
+   * - Read of a register in the cycle hardware updates it
+     - The read returns the value before the update.
+   * - ``CMPL_CONS`` write while a completion waits on a full ring
+     - The order is free. The completion is written in that cycle or the next.
+   * - Full completion ring
+     - Completions wait, the pipeline backs up to the LLR stream (TREADY low) and nothing is lost.
+   * - Two descriptors naming the same HARQ buffer
+     - The second waits, header read included, until the first's last HARQ write has its response.
+   * - ``DESC_PROD`` (or any) write during a soft reset
+     - Held off until the soft reset has ended, then applied, so it lands on the cleared indices.
+   * - Soft reset while a HARQ or output write burst is in flight
+     - The burst completes, because its data was held before its address.
+   * - Soft reset during a packet
+     - TREADY is low until the clear, then the rest of the packet is dropped up to TLAST.
+   * - Host output and completion writes
+     - Arbitrated a whole burst at a time. Completions follow the completion rule.
+   * - HARQ transactions of different transport blocks
+     - The order is free unless they name the same buffer.
+
+Performance
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Condition
+     - Target
+   * - BG1, Zc 384, E 9600, Qm 8, rv0 new data, 6 fixed iterations, back-to-back 8-block transport blocks, 120-cycle memory latency
+     - At most 704 cycles per code block (4 Gb/s of decoded bits at 333 MHz)
+   * - BG1, every extension row active, ``DUAL_ISSUE`` = 0
+     - At most 1.1 times the circulants issued plus 8 cycles per iteration

@@ -1,0 +1,162 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had no
+part in it and saw only the requirements and the architecture. Each row is
+a fault that was shown with a concrete case, and the architecture and the
+interface specification contain its fix. Rows DR-12 to DR-14 were found
+while the interface specification was written. The test names refer to the
+test plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 32 7 27 18 10
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Covered
+   * - DR-1
+     - One HARQ buffer serves transport block X (C = 8, NDI 0), then Y (C = 2,
+       NDI 1), then Z (C = 8, NDI 0). With a header per code block, blocks 2
+       to 7 of Z still carry X's NDI, escape the flush and add X's soft
+       values to Z.
+     - High
+     - One process header per HARQ buffer. The flush decision is taken once
+       per transport block and applies to all its blocks.
+     - ``dr1_ndi_per_tb``
+     - not yet covered
+   * - DR-2
+     - A transmission on rv0 is followed at once by rv2 on the same buffer.
+       The second header read is issued after the last data-write response
+       but before the first's header write, reads the old invalid header and
+       discards the rv0 energy, depending on memory latency.
+     - High
+     - The buffer is busy from the moment its transport block enters the
+       HARQ unit until its final header write has its response. A later
+       descriptor naming it waits, header read included.
+     - ``dr2_header_race`` with swept HARQ latency, message-level protocol
+       model
+     - not yet covered
+   * - DR-3
+     - A soft reset lands at beat 100 of a 300-beat packet. Beat 101 is taken
+       as a packet start, its tag mismatches, intake halts, and every further
+       soft reset meets the same beat again.
+     - High
+     - The in-packet flag survives a soft reset, so the cut packet is dropped
+       up to TLAST. A wrong tag drops its packet to TLAST and is reported
+       instead of halting intake.
+     - ``dr3_srst_mid_packet``, ``dr3_wrong_tag``
+     - not yet covered
+   * - DR-4
+     - A chase retransmission has written combined columns 2 to 14 when a
+       soft reset hits before the header write. The resubmitted job adds the
+       new transmission a second time. An error response on a data write
+       with the header still written as valid does the same.
+     - Medium
+     - The header is written as UPDATING before the first data write, and
+       as VALID only after every data write has an OKAY response, so an
+       interrupted update flushes on the next use.
+     - ``dr4_srst_writeback``, ``dr4_harq_write_err``
+     - not yet covered
+   * - DR-5
+     - In the throughput case the sign store must serve the next layer's
+       reads together with the current layer's second read and write, which
+       is two reads and a write per cycle (four and two under dual issue)
+       against one of each. The decoder would need about 942 cycles per
+       block.
+     - High
+     - Each layer's old record and signs are held in flops from its read
+       phase to its write phase, and the sign store is 1R1W per issue slot,
+       banked by slot.
+     - ``perf_throughput``, ``perf_all_ext``, ``dual_issue_equiv``
+     - not yet covered
+   * - DR-6
+     - Row 4 sends its extension column a c2v of +20 after a v2c of +10. In
+       the second iteration the v2c was computed as 10 - 20 = -10, which
+       flips the sign and corrupts the messages to columns 0 and 1.
+     - High
+     - The v2c of an extension column is its channel LLR, and its hard
+       decision for the row parity is the sign of ch + c2v_new.
+     - ``ext_all_active``, model error-rate comparison
+     - not yet covered
+   * - DR-7
+     - The last core row writes 19 columns from cycle t + 8 to t + 26 while
+       row 4 is due to write at t + 17. Issue stalls only on pending bits,
+       so two writes reach the single APP write port in one cycle.
+     - High
+     - Two write lanes, and a pending bit clears only at the actual write.
+     - Write-lane and pending-bit assertions in every top-level test
+     - not yet covered
+   * - DR-8
+     - Block 2 of a transport block reads its first core row from the
+       channel buffer, but the write path recomputes v2c from the APP array,
+       which still holds block 1.
+     - High
+     - A first touch loads the channel value into the APP array through a
+       load port, after any pending write of the previous block to that
+       column.
+     - ``back_to_back``
+     - not yet covered
+   * - DR-9
+     - Every BG1 row holds column 0 or column 1, so sharing transitions
+       cannot be avoided. The best hand-built order spends about 39 stall
+       cycles against an allowance of 39 within 355 cycles, before
+       two-layers-back hazards and port conflicts.
+     - Medium
+     - A write-to-read bypass, a second write lane, and a generated layer
+       order checked against the cycle-accurate schedule model.
+     - ``perf_all_ext`` in a ``DUAL_ISSUE`` = 0 build
+     - not yet covered
+   * - DR-10
+     - rv0 with E 9600 makes the kernel final, and two pre-iterations of
+       about 81 cycles each on top of 6 fixed iterations give about 712
+       cycles per block.
+     - Medium
+     - Pre-iterations run only when early termination is enabled.
+     - ``perf_throughput``, ``preiter_no_early_term``
+     - not yet covered
+   * - DR-11
+     - Each burst holds its slot for 120 + 16 cycles, so eight slots carry
+       128 beats per 136 cycles and the 150-beat write-back takes about 158
+       cycles rather than 150.
+     - Low
+     - The budget uses 128 beats per 136 cycles. The 704-cycle target is
+       still met.
+     - ``perf_throughput`` reports the HARQ streaming rate
+     - not yet covered
+   * - DR-12
+     - A new-data job follows an old transport block on the same buffer, but
+       the NDI toggle never reached the HARQ unit (a lost grant, or a buffer
+       reused for another process with the same NDI). The stored header is
+       valid with an equal NDI, so the old soft values are combined with
+       unrelated data.
+     - High
+     - The descriptor's ``harq_flush`` bit, which software sets for every
+       first transmission, forces a flush. A flush is also forced when the
+       stored bg2, Zc, C, A or compand differs from the descriptor's.
+     - ``harq_flush_bit``, ``harq_param_mismatch``
+     - not yet covered
+   * - DR-13
+     - A soft reset arrives while a HARQ write burst has its address issued
+       and waits for data from a channel buffer that the quiesced decoder
+       never releases. The burst never completes, so the soft reset never
+       ends.
+     - High
+     - The HARQ unit and the output unit issue a write address only when
+       every data beat of that burst is held in their own write buffer.
+     - ``srst_harq_burst``, ``dr4_srst_writeback``
+     - not yet covered
+   * - DR-14
+     - Software writes ``DESC_PROD`` while a soft reset is in progress. The
+       write lands before the clear and is lost, or after a partial clear
+       and leaves the producer and fetch indices apart, so stale ring entries
+       are fetched.
+     - High
+     - The soft reset clears the producer and fetch indices of both rings,
+       and the register slave holds off every write until the soft reset has
+       ended.
+     - ``srst_doorbell``
+     - not yet covered

@@ -1,0 +1,165 @@
+/* Yuma-LDPC register and memory layout */
+
+#ifndef YM_REGS_H
+#define YM_REGS_H
+
+/* Register offsets */
+#define YM_REG_ID               0x000u
+#define YM_REG_VERSION          0x004u
+#define YM_REG_BUILD            0x008u
+#define YM_REG_CONTROL          0x010u
+#define YM_REG_STATUS           0x014u
+#define YM_REG_DESC_BASE_LO     0x020u
+#define YM_REG_DESC_BASE_HI     0x024u
+#define YM_REG_DESC_SIZE        0x028u
+#define YM_REG_DESC_PROD        0x02Cu
+#define YM_REG_DESC_CONS        0x030u
+#define YM_REG_CMPL_BASE_LO     0x040u
+#define YM_REG_CMPL_BASE_HI     0x044u
+#define YM_REG_CMPL_SIZE        0x048u
+#define YM_REG_CMPL_PROD        0x04Cu
+#define YM_REG_CMPL_CONS        0x050u
+#define YM_REG_IRQ_STATUS       0x060u
+#define YM_REG_IRQ_ENABLE       0x064u
+#define YM_REG_ERR_TAG          0x070u
+#define YM_REG_ERR_DESC         0x074u
+#define YM_REG_ERR_LENGTH       0x078u
+#define YM_REG_ERR_HARQ         0x07Cu
+#define YM_REG_ERR_WRITE        0x080u
+#define YM_REG_PERF_BLOCKS      0x090u
+#define YM_REG_PERF_ITERS       0x094u
+#define YM_REG_PERF_BUSY        0x098u
+
+/* Constant register values */
+#define YM_ID_VALUE             0x594D4C44u
+#define YM_VERSION_VALUE        0x00010000u
+#define YM_VERSION_MAJOR_SHIFT  16
+#define YM_VERSION_MAJOR_MASK   0xFFFF0000u
+#define YM_VERSION_MINOR_MASK   0x0000FFFFu
+
+/* BUILD fields */
+#define YM_BUILD_Z_MAX_SHIFT         0
+#define YM_BUILD_Z_MAX_MASK          0x000003FFu
+#define YM_BUILD_DUAL_ISSUE          (1u << 16)
+#define YM_BUILD_HARQ_COMPAND        (1u << 17)
+
+/* CONTROL fields */
+#define YM_CONTROL_ENABLE            (1u << 0)
+#define YM_CONTROL_SOFT_RESET        (1u << 1)
+
+/* STATUS fields */
+#define YM_STATUS_BUSY               (1u << 0)
+#define YM_STATUS_SRST               (1u << 1)
+#define YM_STATUS_RING_HALTED        (1u << 2)
+#define YM_STATUS_CMPL_WRITE_ERR     (1u << 3)
+
+/* Ring fields */
+#define YM_DESC_BASE_LO_MASK         0xFFFFFFC0u
+#define YM_CMPL_BASE_LO_MASK         0xFFFFFF00u
+#define YM_RING_SIZE_MASK            0x0001FFFFu
+#define YM_RING_SIZE_MAX             65536u
+#define YM_RING_INDEX_MASK           0x0000FFFFu
+
+/* Interrupt causes, same bits in IRQ_STATUS and IRQ_ENABLE */
+#define YM_IRQ_CMPL                  (1u << 0)
+#define YM_IRQ_TAG_DROP              (1u << 1)
+#define YM_IRQ_RING_HALT             (1u << 2)
+#define YM_IRQ_CMPL_WRITE_ERR        (1u << 3)
+#define YM_IRQ_ALL                   0x0000000Fu
+
+/* Descriptor layout, byte offsets of little-endian fields */
+#define YM_DESC_BYTES                64u
+#define YM_DESC_TAG                  0u   /* 16 bits */
+#define YM_DESC_FLAGS                2u   /* 8 bits */
+#define YM_DESC_MOD                  3u   /* qm and nl */
+#define YM_DESC_ITER                 4u   /* rv and pre_iter */
+#define YM_DESC_MAX_ITER             5u
+#define YM_DESC_MS_OFFSET            6u
+#define YM_DESC_LLR_SCALE            7u
+#define YM_DESC_TBS                  8u   /* 24 bits in a 32-bit word */
+#define YM_DESC_G                    12u  /* 32 bits */
+#define YM_DESC_TBS_LBRM             16u  /* 32 bits */
+#define YM_DESC_OUT_ADDR             24u  /* 64 bits */
+#define YM_DESC_HARQ_ADDR            32u  /* 64 bits */
+#define YM_DESC_COOKIE               40u  /* 64 bits */
+
+/* Descriptor byte 2 flags */
+#define YM_DESC_FLAG_BG2             (1u << 0)
+#define YM_DESC_FLAG_NDI             (1u << 1)
+#define YM_DESC_FLAG_HARQ_FLUSH      (1u << 2)
+#define YM_DESC_FLAG_HARQ_EN         (1u << 3)
+#define YM_DESC_FLAG_COMPAND         (1u << 4)
+#define YM_DESC_FLAG_EARLY_TERM      (1u << 5)
+#define YM_DESC_FLAG_OFFSET_MS       (1u << 6)
+#define YM_DESC_FLAG_LBRM            (1u << 7)
+
+/* Descriptor bytes 3 to 7 fields */
+#define YM_DESC_QM_SHIFT             0
+#define YM_DESC_QM_MASK              0x0Fu
+#define YM_DESC_NL_SHIFT             4
+#define YM_DESC_NL_MASK              0x70u
+#define YM_DESC_RV_SHIFT             0
+#define YM_DESC_RV_MASK              0x03u
+#define YM_DESC_PRE_ITER_SHIFT       4
+#define YM_DESC_PRE_ITER_MASK        0x30u
+#define YM_DESC_MAX_ITER_MASK        0x3Fu
+#define YM_DESC_MS_OFFSET_MASK       0x0Fu
+#define YM_DESC_TBS_MASK             0x00FFFFFFu
+#define YM_LLR_SCALE_ONE             32u
+
+/* Completion entry layout */
+#define YM_CMPL_BYTES                256u
+#define YM_CMPL_TAG                  0u   /* 16 bits */
+#define YM_CMPL_FLAGS                2u
+#define YM_CMPL_NUM_CB               3u
+#define YM_CMPL_ITER_SUM             4u   /* 16 bits */
+#define YM_CMPL_COOKIE               8u   /* 64 bits */
+#define YM_CMPL_CB_STATUS            64u  /* one byte per code block */
+#define YM_CMPL_MAX_CB               152u
+
+/* Completion byte 2 flags */
+#define YM_CMPL_FLAG_DESC_ERR        (1u << 0)
+#define YM_CMPL_FLAG_LEN_ERR         (1u << 1)
+#define YM_CMPL_FLAG_HARQ_ERR        (1u << 2)
+#define YM_CMPL_FLAG_OUT_ERR         (1u << 3)
+#define YM_CMPL_FLAG_TB_CRC_OK       (1u << 4)
+#define YM_CMPL_FLAG_ALL_CB_OK       (1u << 5)
+
+/* Per-block status byte */
+#define YM_CB_STATUS_CRC_OK          (1u << 7)
+#define YM_CB_STATUS_ITERS_MASK      0x7Fu
+
+/* HARQ process header */
+#define YM_HARQ_HDR_BYTES            2560u
+#define YM_HARQ_HDR_FLAGS            0u
+#define YM_HARQ_HDR_NUM_CB           1u
+#define YM_HARQ_HDR_ZC               2u   /* 16 bits */
+#define YM_HARQ_HDR_TBS              4u   /* 24 bits */
+#define YM_HARQ_HDR_MAP              64u  /* map of block r at 64 + 16 r */
+#define YM_HARQ_MAP_BYTES            16u
+
+/* HARQ header byte 0 fields */
+#define YM_HARQ_STATE_MASK           0x03u
+#define YM_HARQ_STATE_EMPTY          0u
+#define YM_HARQ_STATE_VALID          1u
+#define YM_HARQ_STATE_UPDATING       2u
+#define YM_HARQ_HDR_NDI              (1u << 2)
+#define YM_HARQ_HDR_BG2              (1u << 3)
+#define YM_HARQ_HDR_COMPAND          (1u << 4)
+
+/* HARQ soft data geometry */
+#define YM_HARQ_BEAT_BYTES           64u
+#define YM_HARQ_COLS_BG1             66u
+#define YM_HARQ_COLS_BG2             50u
+#define YM_HARQ_COL_BEATS(zc, compand) \
+  ((compand) ? ((5u * (zc) + 511u) / 512u) : (((zc) + 63u) / 64u))
+#define YM_HARQ_BLOCK_BYTES(zc, compand, bg2) \
+  (((bg2) ? YM_HARQ_COLS_BG2 : YM_HARQ_COLS_BG1) * \
+   YM_HARQ_COL_BEATS(zc, compand) * YM_HARQ_BEAT_BYTES)
+#define YM_HARQ_COL_OFFSET(r, c, zc, compand, bg2) \
+  (YM_HARQ_HDR_BYTES + (r) * YM_HARQ_BLOCK_BYTES(zc, compand, bg2) + \
+   (c) * YM_HARQ_COL_BEATS(zc, compand) * YM_HARQ_BEAT_BYTES)
+#define YM_HARQ_BUFFER_BYTES(num_cb, zc, compand, bg2) \
+  (YM_HARQ_HDR_BYTES + (num_cb) * YM_HARQ_BLOCK_BYTES(zc, compand, bg2))
+
+#endif /* YM_REGS_H */
