@@ -39,7 +39,9 @@ test-unit: $(addprefix $(RESULTS)/unit-,$(UNIT_TBS))
 $(RESULTS)/unit-%: FORCE
 	@mkdir -p $(RESULTS) $(BUILD)/unit/$*
 	@echo "unit: $*"
-	@if ( $(call sim_run,dv/unit/$*/files.f,$*_tb,$(BUILD)/unit/$*/sim.log,) ) && grep -q "PASS $*" $(BUILD)/unit/$*/sim.log; \
+	@if ( [ ! -f dv/unit/$*/gen_vectors.py ] || $(PYTHON) dv/unit/$*/gen_vectors.py $(BUILD)/unit/$* > $(BUILD)/unit/$*/gen.log 2>&1 ) \
+	  && ( $(call sim_run,dv/unit/$*/files.f,$*_tb,$(BUILD)/unit/$*/sim.log,+vec_dir=$(BUILD)/unit/$*) ) \
+	  && grep -q "PASS $*" $(BUILD)/unit/$*/sim.log; \
 	  then echo pass > $@; else echo fail > $@; fi
 
 # Reference-model tests

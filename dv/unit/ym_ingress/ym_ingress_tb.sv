@@ -1,0 +1,379 @@
+// Ingress and rate-recovery unit testbench
+
+module ym_ingress_tb;
+  import ym_pkg::*;
+
+  localparam int unsigned Z_MAX = 384;
+  localparam int unsigned WATCHDOG = 400000;
+
+  typedef struct {
+    logic [TAG_W-1:0] tag;
+    logic desc_err;
+    logic [G_W-1:0] g;
+    logic [3:0] qm;
+    logic [CB_IDX_W-1:0] num_cb;
+    logic [CB_IDX_W-1:0] num_lo;
+    logic [E_W-1:0] e_lo;
+    logic [E_W-1:0] e_hi;
+    logic [7:0] scale;
+  } rec_t;
+
+  typedef struct {
+    logic [TAG_W-1:0] tag;
+    logic last;
+    logic [AXI_DATA_W-1:0] data;
+  } beat_t;
+
+  typedef struct {
+    logic [CB_IDX_W-1:0] cb_idx;
+    logic [CB_COLS-1:0] rx_map;
+    logic kfinal;
+  } blk_exp_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic srst_quiesce = 1'b0;
+  logic srst_clear = 1'b0;
+
+  // Stream
+  logic s_tvalid;
+  logic s_tready;
+  logic [AXI_DATA_W-1:0] s_tdata;
+  logic [TAG_W-1:0] s_tuser;
+  logic s_tlast;
+
+  // Channels
+  logic tb_ing_valid;
+  logic tb_ing_ready;
+  ym_tb_ctx_t tb_ing;
+  logic seg_valid;
+  logic seg_ready;
+  ym_seg_t seg;
+  logic done_valid;
+  logic done_ready;
+  ym_tb_done_t done;
+  logic tag_drop;
+  logic cb_valid;
+  logic cb_ready;
+  ym_cb_ctx_t cb;
+  logic blk_valid;
+  logic blk_ready;
+  ym_blk_t blk;
+  logic word_valid;
+  logic word_ready;
+  ym_word_t word;
+
+  // Vectors
+  rec_t rec_q[$];
+  beat_t beat_q[$];
+  ym_cb_ctx_t cb_q[$];
+  blk_exp_t blk_q[$];
+  ym_word_t word_q[$];
+  ym_tb_done_t done_q[$];
+  int exp_tag_drops;
+  int tag_drops;
+  int errors;
+  int words_seen;
+  int blks_seen;
+  int dones_seen;
+  int stall_pct;
+  longint cycle;
+  longint tp_first;
+  longint tp_last;
+  int tp_blocks;
+
+  always #1.5 clk = !clk;
+
+  ym_ingress #(
+    .Z_MAX(Z_MAX)
+  ) u_ingress (
+    .i_clk(clk),
+    .i_rst_n(rst_n),
+    .i_srst_quiesce(srst_quiesce),
+    .i_srst_clear(srst_clear),
+    .i_s_axis_llr_tvalid(s_tvalid),
+    .o_s_axis_llr_tready(s_tready),
+    .i_s_axis_llr_tdata(s_tdata),
+    .i_s_axis_llr_tuser(s_tuser),
+    .i_s_axis_llr_tlast(s_tlast),
+    .i_tb_ing_valid(tb_ing_valid),
+    .o_tb_ing_ready(tb_ing_ready),
+    .i_tb_ing(tb_ing),
+    .o_seg_valid(seg_valid),
+    .i_seg_ready(seg_ready),
+    .o_seg(seg),
+    .o_ing_done_valid(done_valid),
+    .i_ing_done_ready(done_ready),
+    .o_ing_done(done),
+    .o_tag_drop(tag_drop)
+  );
+
+  ym_rrec #(
+    .Z_MAX(Z_MAX)
+  ) u_rrec (
+    .i_clk(clk),
+    .i_rst_n(rst_n),
+    .i_srst_clear(srst_clear),
+    .i_cb_rrec_valid(cb_valid),
+    .o_cb_rrec_ready(cb_ready),
+    .i_cb_rrec(cb),
+    .i_seg_valid(seg_valid),
+    .o_seg_ready(seg_ready),
+    .i_seg(seg),
+    .o_drain_blk_valid(blk_valid),
+    .i_drain_blk_ready(blk_ready),
+    .o_drain_blk(blk),
+    .o_drain_word_valid(word_valid),
+    .i_drain_word_ready(word_ready),
+    .o_drain_word(word)
+  );
+
+  // Read the vector file
+  task automatic load_vectors(input string path);
+    int fd;
+    string kind;
+    int n;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open vector file %s", path);
+    while ($fscanf(fd, "%s", kind) == 1) begin
+      case (kind)
+        "T": begin
+          rec_t r;
+          n = $fscanf(fd, "%d %d %d %d %d %d %d %d %d", r.tag, r.desc_err, r.g, r.qm, r.num_cb,
+                      r.num_lo, r.e_lo, r.e_hi, r.scale);
+          rec_q.push_back(r);
+        end
+        "P": begin
+          int tag;
+          int beats;
+          n = $fscanf(fd, "%d %d", tag, beats);
+          for (int i = 0; i < beats; i++) begin
+            beat_t b;
+            string d;
+            n = $fscanf(fd, "%s %d %h", d, b.last, b.data);
+            b.tag = TAG_W'(tag);
+            beat_q.push_back(b);
+          end
+        end
+        "C": begin
+          ym_cb_ctx_t c;
+          c = '0;
+          n = $fscanf(fd, "%d %d %d %d %d %d %d %d %d", c.cb_idx, c.num_cb, c.cb_last, c.bg2, c.zc,
+                      c.kprime, c.ncb, c.k0, c.e);
+          cb_q.push_back(c);
+        end
+        "X": begin
+          blk_exp_t x;
+          int nwords;
+          n = $fscanf(fd, "%d %h %d %d", x.cb_idx, x.rx_map, x.kfinal, nwords);
+          blk_q.push_back(x);
+        end
+        "W": begin
+          ym_word_t w;
+          n = $fscanf(fd, "%d %d %d %d %h", w.col, w.word, w.col_last, w.blk_last, w.data);
+          word_q.push_back(w);
+        end
+        "E": begin
+          ym_tb_done_t d;
+          d = '0;
+          n = $fscanf(fd, "%d %d", d.tag, d.err);
+          done_q.push_back(d);
+        end
+        "Z": n = $fscanf(fd, "%d", exp_tag_drops);
+        default: $fatal(1, "bad vector record %s", kind);
+      endcase
+    end
+    $fclose(fd);
+    $display("loaded %0d records, %0d beats, %0d contexts, %0d blocks, %0d words",
+             rec_q.size(), beat_q.size(), cb_q.size(), blk_q.size(), word_q.size());
+  endtask
+
+  function automatic bit chance(int pct);
+    return ($urandom_range(99) < pct);
+  endfunction
+
+  // Transport-block record driver
+  initial begin
+    tb_ing_valid = 1'b0;
+    tb_ing = '0;
+    wait (rst_n);
+    @(posedge clk);
+    while (rec_q.size() != 0) begin
+      rec_t r;
+      r = rec_q.pop_front();
+      while (chance(stall_pct)) begin
+        tb_ing_valid <= 1'b0;
+        @(posedge clk);
+      end
+      begin
+        ym_tb_ctx_t t;
+        t = '0;
+        t.job.tag = r.tag;
+        t.job.g = r.g;
+        t.job.qm = r.qm;
+        t.job.llr_scale = r.scale;
+        t.desc_err = r.desc_err;
+        t.num_cb = r.num_cb;
+        t.num_lo = r.num_lo;
+        t.e_lo = r.e_lo;
+        t.e_hi = r.e_hi;
+        tb_ing <= t;
+      end
+      tb_ing_valid <= 1'b1;
+      do @(posedge clk); while (!tb_ing_ready);
+    end
+    tb_ing_valid <= 1'b0;
+  end
+
+  // Demapper stream
+  initial begin
+    s_tvalid = 1'b0;
+    s_tdata = '0;
+    s_tuser = '0;
+    s_tlast = 1'b0;
+    wait (rst_n);
+    @(posedge clk);
+    while (beat_q.size() != 0) begin
+      beat_t b;
+      b = beat_q.pop_front();
+      while (chance(stall_pct)) begin
+        s_tvalid <= 1'b0;
+        @(posedge clk);
+      end
+      s_tvalid <= 1'b1;
+      s_tdata <= b.data;
+      s_tuser <= b.tag;
+      s_tlast <= b.last;
+      do @(posedge clk); while (!s_tready);
+    end
+    s_tvalid <= 1'b0;
+  end
+
+  // Code-block context driver
+  initial begin
+    cb_valid = 1'b0;
+    cb = '0;
+    wait (rst_n);
+    @(posedge clk);
+    while (cb_q.size() != 0) begin
+      while (chance(stall_pct)) begin
+        cb_valid <= 1'b0;
+        @(posedge clk);
+      end
+      cb <= cb_q.pop_front();
+      cb_valid <= 1'b1;
+      do @(posedge clk); while (!cb_ready);
+    end
+    cb_valid <= 1'b0;
+  end
+
+  // Sinks with random backpressure
+  always @(posedge clk) begin
+    blk_ready <= !chance(stall_pct);
+    word_ready <= !chance(stall_pct);
+    done_ready <= !chance(stall_pct);
+  end
+
+  // Scoreboard
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle <= cycle + 1;
+      if (tag_drop) tag_drops <= tag_drops + 1;
+
+      if (blk_valid && blk_ready) begin
+        blk_exp_t x;
+        if (blk_q.size() == 0) begin
+          $error("unexpected drain block");
+          errors++;
+        end else begin
+          x = blk_q.pop_front();
+          if (blk.ctx.cb_idx != x.cb_idx || blk.rx_map != x.rx_map || blk.kernel_final != x.kfinal) begin
+            $error("block %0d: rx_map %h kernel_final %0d, expected %h %0d", x.cb_idx, blk.rx_map,
+                   blk.kernel_final, x.rx_map, x.kfinal);
+            errors++;
+          end
+        end
+        if (blks_seen == 0) tp_first <= cycle;
+        blks_seen <= blks_seen + 1;
+      end
+
+      if (word_valid && word_ready) begin
+        ym_word_t w;
+        if (word_q.size() == 0) begin
+          $error("unexpected drain word");
+          errors++;
+        end else begin
+          w = word_q.pop_front();
+          if (word !== w) begin
+            $error("word %0d (col %0d word %0d): got col %0d word %0d last %b%b data %h, expected %h",
+                   words_seen, w.col, w.word, word.col, word.word, word.col_last, word.blk_last,
+                   word.data, w.data);
+            errors++;
+          end
+        end
+        if (word.blk_last) begin
+          tp_blocks <= tp_blocks + 1;
+          if (tp_blocks == 7) tp_last <= cycle;
+        end
+        words_seen <= words_seen + 1;
+      end
+
+      if (done_valid && done_ready) begin
+        ym_tb_done_t d;
+        if (done_q.size() == 0) begin
+          $error("unexpected ing_done");
+          errors++;
+        end else begin
+          d = done_q.pop_front();
+          if (done.tag != d.tag || done.err != d.err) begin
+            $error("ing_done tag %h err %0d, expected %h %0d", done.tag, done.err, d.tag, d.err);
+            errors++;
+          end
+        end
+        dones_seen <= dones_seen + 1;
+        $display("transport block %0d done (tag %h err %0d) at cycle %0d", dones_seen, done.tag,
+                 done.err, cycle);
+      end
+
+      if (errors > 20) $fatal(1, "too many errors");
+    end
+  end
+
+  initial begin
+    string path;
+    if (!$value$plusargs("vec_dir=%s", path)) path = "build/unit/ym_ingress";
+    if (!$value$plusargs("stall=%d", stall_pct)) stall_pct = 0;
+    errors = 0;
+    cycle = 0;
+    words_seen = 0;
+    blks_seen = 0;
+    dones_seen = 0;
+    tag_drops = 0;
+    tp_blocks = 0;
+    load_vectors({path, "/vectors.txt"});
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+
+    // Full rate first for the throughput job, then random backpressure
+    wait (tp_blocks == 8);
+    $display("throughput job: %0d cycles for 8 blocks, %0d per block", tp_last - tp_first,
+             (tp_last - tp_first) / 8);
+    stall_pct = 30;
+    wait (word_q.size() == 0 && done_q.size() == 0 && blk_q.size() == 0);
+    repeat (20) @(posedge clk);
+    if (tag_drops != exp_tag_drops) begin
+      $error("tag drops %0d, expected %0d", tag_drops, exp_tag_drops);
+      errors++;
+    end
+    if (errors != 0) $fatal(1, "%0d errors", errors);
+    $display("%0d words, %0d blocks, %0d transport blocks checked", words_seen, blks_seen, dones_seen);
+    $display("PASS ym_ingress");
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG) @(posedge clk);
+    $fatal(1, "watchdog: %0d words and %0d dones outstanding", word_q.size(), done_q.size());
+  end
+
+endmodule
