@@ -1,0 +1,948 @@
+// ym_front unit testbench
+
+module ym_front_tb;
+  import ym_pkg::*;
+
+  parameter int unsigned Z_MAX = 384;
+  parameter bit HARQ_COMPAND = 1'b1;
+  parameter int NUM_DESC = 500;
+
+  localparam longint unsigned DESC_BASE = 64'h0000_0012_3456_0000;
+  localparam int DESC_RING = 64;
+  localparam longint unsigned CMPL_BASE = 64'h0000_00AB_CD00_0000;
+  localparam int CMPL_RING = 5;
+  localparam longint MAX_CYCLES = 3_000_000;
+
+  // Clock, reset and cycle count
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint cycle = 0;
+  always #1 clk = !clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  initial begin
+    wait (cycle == MAX_CYCLES);
+    $fatal(1, "watchdog: %0d cycles", MAX_CYCLES);
+  end
+
+  // DUT ports
+  logic s_awvalid, s_awready, s_wvalid, s_wready, s_bvalid, s_bready;
+  logic s_arvalid, s_arready, s_rvalid, s_rready;
+  logic [AXIL_ADDR_W-1:0] s_awaddr, s_araddr;
+  logic [AXIL_DATA_W-1:0] s_wdata, s_rdata;
+  logic [3:0] s_wstrb;
+  logic [1:0] s_bresp, s_rresp;
+
+  logic arvalid, arready, rvalid, rready, rlast;
+  logic [AXI_ID_W-1:0] arid, rid;
+  logic [AXI_ADDR_W-1:0] araddr;
+  logic [AXI_LEN_W-1:0] arlen;
+  logic [2:0] arsize, arprot;
+  logic [1:0] arburst, rresp;
+  logic [3:0] arcache;
+  logic [AXI_DATA_W-1:0] rdata;
+
+  logic c_awvalid, c_awready, c_wvalid, c_wready, c_wlast, c_bvalid, c_bready;
+  logic [AXI_ADDR_W-1:0] c_awaddr;
+  logic [AXI_LEN_W-1:0] c_awlen;
+  logic [AXI_DATA_W-1:0] c_wdata;
+  logic [AXI_STRB_W-1:0] c_wstrb;
+  logic [1:0] c_bresp;
+
+  logic tb_ing_valid, tb_ing_ready, tb_harq_valid, tb_harq_ready, tb_out_valid, tb_out_ready;
+  ym_tb_ctx_t tb_ing, tb_harq, tb_out;
+  logic cb_valid, cb_ready;
+  ym_cb_ctx_t cb;
+  logic ing_done_valid, ing_done_ready, harq_done_valid, harq_done_ready;
+  logic out_done_valid, out_done_ready, status_valid, status_ready;
+  ym_tb_done_t ing_done, harq_done, out_done;
+  ym_cb_status_t status;
+  logic tag_drop, perf_block, perf_iter;
+  logic srst_quiesce, srst_clear, axi_idle, irq;
+
+  ym_front #(
+    .Z_MAX(Z_MAX),
+    .DUAL_ISSUE(1'b1),
+    .HARQ_COMPAND(HARQ_COMPAND)
+  ) u_dut (
+    .i_clk(clk),
+    .i_rst_n(rst_n),
+    .i_s_axil_awvalid(s_awvalid),
+    .o_s_axil_awready(s_awready),
+    .i_s_axil_awaddr(s_awaddr),
+    .i_s_axil_wvalid(s_wvalid),
+    .o_s_axil_wready(s_wready),
+    .i_s_axil_wdata(s_wdata),
+    .i_s_axil_wstrb(s_wstrb),
+    .o_s_axil_bvalid(s_bvalid),
+    .i_s_axil_bready(s_bready),
+    .o_s_axil_bresp(s_bresp),
+    .i_s_axil_arvalid(s_arvalid),
+    .o_s_axil_arready(s_arready),
+    .i_s_axil_araddr(s_araddr),
+    .o_s_axil_rvalid(s_rvalid),
+    .i_s_axil_rready(s_rready),
+    .o_s_axil_rdata(s_rdata),
+    .o_s_axil_rresp(s_rresp),
+    .o_m_axi_host_arvalid(arvalid),
+    .i_m_axi_host_arready(arready),
+    .o_m_axi_host_arid(arid),
+    .o_m_axi_host_araddr(araddr),
+    .o_m_axi_host_arlen(arlen),
+    .o_m_axi_host_arsize(arsize),
+    .o_m_axi_host_arburst(arburst),
+    .o_m_axi_host_arcache(arcache),
+    .o_m_axi_host_arprot(arprot),
+    .i_m_axi_host_rvalid(rvalid),
+    .o_m_axi_host_rready(rready),
+    .i_m_axi_host_rid(rid),
+    .i_m_axi_host_rdata(rdata),
+    .i_m_axi_host_rresp(rresp),
+    .i_m_axi_host_rlast(rlast),
+    .o_cmpl_awvalid(c_awvalid),
+    .i_cmpl_awready(c_awready),
+    .o_cmpl_awaddr(c_awaddr),
+    .o_cmpl_awlen(c_awlen),
+    .o_cmpl_wvalid(c_wvalid),
+    .i_cmpl_wready(c_wready),
+    .o_cmpl_wdata(c_wdata),
+    .o_cmpl_wstrb(c_wstrb),
+    .o_cmpl_wlast(c_wlast),
+    .i_cmpl_bvalid(c_bvalid),
+    .o_cmpl_bready(c_bready),
+    .i_cmpl_bresp(c_bresp),
+    .o_tb_ing_valid(tb_ing_valid),
+    .i_tb_ing_ready(tb_ing_ready),
+    .o_tb_ing(tb_ing),
+    .o_tb_harq_valid(tb_harq_valid),
+    .i_tb_harq_ready(tb_harq_ready),
+    .o_tb_harq(tb_harq),
+    .o_tb_out_valid(tb_out_valid),
+    .i_tb_out_ready(tb_out_ready),
+    .o_tb_out(tb_out),
+    .o_cb_rrec_valid(cb_valid),
+    .i_cb_rrec_ready(cb_ready),
+    .o_cb_rrec(cb),
+    .i_ing_done_valid(ing_done_valid),
+    .o_ing_done_ready(ing_done_ready),
+    .i_ing_done(ing_done),
+    .i_harq_done_valid(harq_done_valid),
+    .o_harq_done_ready(harq_done_ready),
+    .i_harq_done(harq_done),
+    .i_out_done_valid(out_done_valid),
+    .o_out_done_ready(out_done_ready),
+    .i_out_done(out_done),
+    .i_cb_status_valid(status_valid),
+    .o_cb_status_ready(status_ready),
+    .i_cb_status(status),
+    .i_tag_drop(tag_drop),
+    .i_perf_block(perf_block),
+    .i_perf_iter(perf_iter),
+    .o_srst_quiesce(srst_quiesce),
+    .o_srst_clear(srst_clear),
+    .i_axi_idle(axi_idle),
+    .o_irq(irq)
+  );
+
+  // Test vectors and per-job outcomes chosen by the testbench
+  typedef struct packed {
+    logic [5:0] pad;
+    logic desc_err;
+    logic [7:0] num_cb;
+    logic [13:0] kprime;
+    logic [8:0] zc;
+    logic [2:0] ils;
+    logic [14:0] ncb;
+    logic [14:0] k0;
+    logic [23:0] e_lo;
+    logic [23:0] e_hi;
+    logic [7:0] num_lo;
+    logic tb_crc24;
+  } expect_t;
+
+  logic [511:0] desc_vec [NUM_DESC];
+  expect_t expect_vec [NUM_DESC];
+  logic len_err_vec [NUM_DESC];
+  logic harq_err_vec [NUM_DESC];
+  logic out_err_vec [NUM_DESC];
+  logic tb_crc_vec [NUM_DESC];
+  logic [7:0] cb_status_vec [NUM_DESC][MAX_CB];
+
+  int errors = 0;
+  int bp_host = 20;
+  int bp_unit = 30;
+  int lat_max = 150;
+
+  task automatic fail(input string msg);
+    errors++;
+    $error("%s", msg);
+    if (errors > 20) $fatal(1, "too many errors");
+  endtask
+
+  // Descriptor fields as the specification's table places them
+  function automatic ym_job_t spec_job(input logic [511:0] d);
+    ym_job_t j;
+    j = '0;
+    j.tag = d[15:0];
+    {j.lbrm, j.offset_ms, j.early_term, j.compand, j.harq_en, j.harq_flush, j.ndi, j.bg2} = d[23:16];
+    j.qm = d[27:24];
+    j.nl = d[30:28];
+    j.rv = d[33:32];
+    j.pre_iter = d[37:36];
+    j.max_iter = d[45:40];
+    j.ms_offset = d[51:48];
+    j.llr_scale = d[63:56];
+    j.tbs = d[87:64];
+    j.g = d[127:96];
+    j.tbs_lbrm = d[159:128];
+    j.out_addr = d[255:192];
+    j.harq_addr = d[319:256];
+    j.cookie = d[383:320];
+    return j;
+  endfunction
+
+  // Jobs of the current era (cleared by each soft reset) in ring order
+  int era_vec[$];
+  int era_cmpl = 0;
+
+  // Host memory
+  logic [511:0] host_mem [longint unsigned];
+  bit read_err_addr [longint unsigned];
+
+  function automatic logic [511:0] mem_read(input longint unsigned addr);
+    if (host_mem.exists(addr)) return host_mem[addr];
+    return '0;
+  endfunction
+
+  // Descriptor read port with latency and backpressure
+  typedef struct {
+    longint unsigned addr;
+    longint due;
+  } read_t;
+  read_t read_q[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      arready <= 1'b0;
+      rvalid <= 1'b0;
+      read_q.delete();
+    end else begin
+      if (arvalid && arready) begin
+        if (arlen != 0 || arsize != AXI_SIZE_64B || arburst != AXI_BURST_INCR || arid != HOST_ID_DESC
+            || araddr[5:0] != 0) fail("bad descriptor read request");
+        read_q.push_back('{araddr, cycle + $urandom_range(lat_max, 1)});
+      end
+      arready <= ($urandom_range(99) >= bp_host);
+      if (rvalid && rready) rvalid <= 1'b0;
+      if ((!rvalid || rready) && read_q.size() != 0 && read_q[0].due <= cycle
+          && $urandom_range(99) >= bp_host) begin
+        rvalid <= 1'b1;
+        rdata <= mem_read(read_q[0].addr);
+        rresp <= read_err_addr.exists(read_q[0].addr) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+        rid <= HOST_ID_DESC;
+        rlast <= 1'b1;
+        void'(read_q.pop_front());
+      end
+    end
+  end
+
+  // Completion write port with latency and backpressure
+  longint unsigned aw_q[$];
+  longint b_q[$];
+  logic [512:0] wbeat_q[$];
+  int w_beat = 0;
+  int cmpl_written = 0;
+  int sw_cmpl_cons = 0;
+  int sw_consumed = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      c_awready <= 1'b0;
+      c_wready <= 1'b0;
+      c_bvalid <= 1'b0;
+      aw_q.delete();
+      b_q.delete();
+      wbeat_q.delete();
+      w_beat = 0;
+    end else begin
+      if (c_awvalid && c_awready) begin
+        if (c_awlen != AXI_LEN_W'(CMPL_BEATS - 1)) fail("completion burst length");
+        if ((c_awaddr - CMPL_BASE) % CMPL_BYTES != 0 || c_awaddr < CMPL_BASE
+            || c_awaddr >= CMPL_BASE + CMPL_BYTES * CMPL_RING) fail("completion address");
+        aw_q.push_back(c_awaddr);
+        cmpl_written++;
+        if (((cmpl_written - sw_consumed)) > CMPL_RING - 1) fail("completion ring overrun");
+      end
+      // Data may lead its address, so pair beats with addresses in order
+      if (c_wvalid && c_wready) begin
+        if (c_wstrb != '1) fail("completion strobes");
+        wbeat_q.push_back({c_wlast, c_wdata});
+      end
+      while (aw_q.size() != 0 && wbeat_q.size() != 0) begin
+        host_mem[aw_q[0] + 64 * w_beat] = wbeat_q[0][511:0];
+        if (wbeat_q[0][512] != (w_beat == CMPL_BEATS - 1)) fail("completion wlast");
+        void'(wbeat_q.pop_front());
+        w_beat++;
+        if (w_beat == CMPL_BEATS) begin
+          w_beat = 0;
+          void'(aw_q.pop_front());
+          b_q.push_back(cycle + $urandom_range(lat_max, 1));
+        end
+      end
+      c_awready <= ($urandom_range(99) >= bp_host);
+      c_wready <= ($urandom_range(99) >= bp_host);
+      if (c_bvalid && c_bready) c_bvalid <= 1'b0;
+      if ((!c_bvalid || c_bready) && b_q.size() != 0 && b_q[0] <= cycle) begin
+        c_bvalid <= 1'b1;
+        c_bresp <= AXI_RESP_OKAY;
+        void'(b_q.pop_front());
+      end
+    end
+  end
+
+  // Check a transport-block record against the vectors
+  task automatic check_tb(input string name, input ym_tb_ctx_t rec, input int k);
+    int v;
+    expect_t e;
+    if (k >= era_vec.size()) begin
+      fail($sformatf("%s: record %0d beyond the submitted jobs", name, k));
+      return;
+    end
+    v = era_vec[k];
+    e = expect_vec[v];
+    if (rec.job != spec_job(desc_vec[v])) fail($sformatf("%s: job fields of vector %0d", name, v));
+    if (rec.desc_err != e.desc_err || rec.num_cb != e.num_cb || rec.kprime != e.kprime
+        || rec.zc != e.zc || rec.ils != e.ils || rec.ncb != e.ncb || rec.k0 != e.k0
+        || rec.e_lo != e.e_lo || rec.e_hi != e.e_hi || rec.num_lo != e.num_lo
+        || rec.tb_crc24 != e.tb_crc24) begin
+      fail($sformatf({"%s: vector %0d got err %0d C %0d K' %0d Zc %0d iLS %0d Ncb %0d k0 %0d ",
+                      "E %0d/%0d lo %0d crc24 %0d, expected err %0d C %0d K' %0d Zc %0d iLS %0d ",
+                      "Ncb %0d k0 %0d E %0d/%0d lo %0d crc24 %0d"}, name, v,
+                     rec.desc_err, rec.num_cb, rec.kprime, rec.zc, rec.ils, rec.ncb, rec.k0,
+                     rec.e_lo, rec.e_hi, rec.num_lo, rec.tb_crc24, e.desc_err, e.num_cb,
+                     e.kprime, e.zc, e.ils, e.ncb, e.k0, e.e_lo, e.e_hi, e.num_lo,
+                     e.tb_crc24));
+    end
+  endtask
+
+  // Unit models: take contexts, then report in order after a random delay
+  typedef struct {
+    int k;
+    int r;
+    longint due;
+  } report_t;
+
+  int ing_k = 0, harq_k = 0, out_k = 0;
+  int cb_k = 0, cb_r = 0;
+  int derived_total = 0;
+  longint derive_cycles = 0;
+
+  always @(posedge clk) if (u_dut.derive_busy) derive_cycles++;
+  report_t ing_q[$], harq_q[$], out_q[$], status_q[$];
+
+  function automatic int next_legal(input int k);
+    int n;
+    n = k;
+    while (n < era_vec.size() && expect_vec[era_vec[n]].desc_err) n++;
+    return n;
+  endfunction
+
+  function automatic ym_tb_done_t make_done(input int k, input int which);
+    ym_tb_done_t d;
+    int v;
+    v = era_vec[k];
+    d.tag = desc_vec[v][15:0];
+    d.err = (which == 0) ? len_err_vec[v] : (which == 1) ? harq_err_vec[v] : out_err_vec[v];
+    d.tb_crc_ok = (which == 2) ? tb_crc_vec[v] : 1'b0;
+    return d;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n || srst_clear) begin
+      tb_ing_ready <= 1'b0;
+      tb_harq_ready <= 1'b0;
+      tb_out_ready <= 1'b0;
+      cb_ready <= 1'b0;
+      ing_done_valid <= 1'b0;
+      harq_done_valid <= 1'b0;
+      out_done_valid <= 1'b0;
+      status_valid <= 1'b0;
+      ing_q.delete();
+      harq_q.delete();
+      out_q.delete();
+      status_q.delete();
+      ing_k = 0;
+      harq_k = 0;
+      out_k = 0;
+      cb_k = 0;
+      cb_r = 0;
+    end else begin
+      if (tb_ing_valid && tb_ing_ready) begin
+        check_tb("tb_ing", tb_ing, ing_k);
+        ing_q.push_back('{ing_k, 0, cycle + $urandom_range(400)});
+        ing_k++;
+        derived_total++;
+      end
+      if (tb_harq_valid && tb_harq_ready) begin
+        check_tb("tb_harq", tb_harq, harq_k);
+        harq_q.push_back('{harq_k, 0, cycle + $urandom_range(600)});
+        harq_k++;
+      end
+      if (tb_out_valid && tb_out_ready) begin
+        check_tb("tb_out", tb_out, out_k);
+        out_q.push_back('{out_k, 0, cycle + $urandom_range(800)});
+        out_k++;
+      end
+      if (cb_valid && cb_ready) begin
+        int v;
+        expect_t e;
+        cb_k = next_legal(cb_k);
+        if (cb_k >= era_vec.size()) begin
+          fail("cb_rrec: block beyond the submitted jobs");
+        end else begin
+          v = era_vec[cb_k];
+          e = expect_vec[v];
+          if (cb.tag != desc_vec[v][15:0] || cb.cb_idx != 8'(cb_r) || cb.num_cb != e.num_cb
+              || cb.cb_last != (cb_r == e.num_cb - 1) || cb.bg2 != desc_vec[v][16]
+              || cb.zc != e.zc || cb.ils != e.ils || cb.kprime != e.kprime || cb.ncb != e.ncb
+              || cb.k0 != e.k0 || cb.e != ((cb_r < e.num_lo) ? e.e_lo : e.e_hi)
+              || cb.tb_crc24 != e.tb_crc24 || cb.early_term != desc_vec[v][21]
+              || cb.offset_ms != desc_vec[v][22] || cb.ms_offset != desc_vec[v][51:48]
+              || cb.pre_iter != desc_vec[v][37:36] || cb.max_iter != desc_vec[v][45:40]
+              || cb.harq_en != desc_vec[v][19] || cb.compand != desc_vec[v][20]) begin
+            fail($sformatf("cb_rrec: vector %0d block %0d", v, cb_r));
+          end
+          status_q.push_back('{cb_k, cb_r, cycle + $urandom_range(300)});
+          cb_r++;
+          if (cb_r == e.num_cb) begin
+            cb_r = 0;
+            cb_k++;
+          end
+        end
+      end
+
+      tb_ing_ready <= ($urandom_range(99) >= bp_unit);
+      tb_harq_ready <= ($urandom_range(99) >= bp_unit);
+      tb_out_ready <= ($urandom_range(99) >= bp_unit);
+      cb_ready <= ($urandom_range(99) >= bp_unit);
+
+      // Reports in order, each after its due cycle
+      if (ing_done_valid && ing_done_ready) ing_done_valid <= 1'b0;
+      if ((!ing_done_valid || ing_done_ready) && ing_q.size() != 0 && ing_q[0].due <= cycle) begin
+        ing_done_valid <= 1'b1;
+        ing_done <= make_done(ing_q[0].k, 0);
+        void'(ing_q.pop_front());
+      end
+      if (harq_done_valid && harq_done_ready) harq_done_valid <= 1'b0;
+      if ((!harq_done_valid || harq_done_ready) && harq_q.size() != 0
+          && harq_q[0].due <= cycle) begin
+        harq_done_valid <= 1'b1;
+        harq_done <= make_done(harq_q[0].k, 1);
+        void'(harq_q.pop_front());
+      end
+      if (out_done_valid && out_done_ready) out_done_valid <= 1'b0;
+      if ((!out_done_valid || out_done_ready) && out_q.size() != 0 && out_q[0].due <= cycle) begin
+        out_done_valid <= 1'b1;
+        out_done <= make_done(out_q[0].k, 2);
+        void'(out_q.pop_front());
+      end
+      if (status_valid && status_ready) status_valid <= 1'b0;
+      if ((!status_valid || status_ready) && status_q.size() != 0
+          && status_q[0].due <= cycle) begin
+        int v;
+        v = era_vec[status_q[0].k];
+        status_valid <= 1'b1;
+        status.cb_idx <= 8'(status_q[0].r);
+        status.cb_last <= (status_q[0].r == expect_vec[v].num_cb - 1);
+        {status.crc_ok, status.iters} <= cb_status_vec[v][status_q[0].r];
+        void'(status_q.pop_front());
+      end
+    end
+  end
+
+  // Other units drain for a random time after the quiesce
+  int idle_wait = 0;
+  bit drained = 1'b0;
+  always @(posedge clk) begin
+    if (!srst_quiesce) drained = 1'b0;
+    if (!rst_n) begin
+      axi_idle <= 1'b1;
+    end else if (srst_quiesce && !drained) begin
+      drained = 1'b1;
+      idle_wait = $urandom_range(200, 1);
+      axi_idle <= 1'b0;
+    end else if (idle_wait > 1) begin
+      idle_wait--;
+    end else if (idle_wait == 1) begin
+      idle_wait = 0;
+      axi_idle <= 1'b1;
+    end
+    if (srst_clear && !axi_idle) fail("soft-reset clear while a unit is busy");
+  end
+
+  // Event pulses counted by the testbench
+  int tag_drop_count = 0, block_count = 0, iter_count = 0;
+  bit pulses_on = 1'b0;
+  bit tag_drop_on_write = 1'b0;
+  bit tag_drop_force = 1'b0;
+  logic tag_drop_r;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tag_drop_r <= 1'b0;
+      perf_block <= 1'b0;
+      perf_iter <= 1'b0;
+    end else begin
+      if (tag_drop) tag_drop_count++;
+      if (perf_block) block_count++;
+      if (perf_iter) iter_count++;
+      tag_drop_r <= pulses_on && ($urandom_range(999) < 3);
+      perf_block <= pulses_on && ($urandom_range(99) < 5);
+      perf_iter <= pulses_on && ($urandom_range(99) < 20);
+    end
+  end
+  assign tag_drop = tag_drop_r || tag_drop_force || (tag_drop_on_write && u_dut.u_regs.do_write);
+
+  // AXI4-Lite master
+  task automatic axil_write(input logic [AXIL_ADDR_W-1:0] addr, input logic [31:0] data,
+                            input logic [3:0] strb = 4'hF);
+    fork
+      begin
+        repeat ($urandom_range(2)) @(posedge clk);
+        s_awvalid <= 1'b1;
+        s_awaddr <= addr;
+        do @(posedge clk); while (!s_awready);
+        s_awvalid <= 1'b0;
+      end
+      begin
+        repeat ($urandom_range(2)) @(posedge clk);
+        s_wvalid <= 1'b1;
+        s_wdata <= data;
+        s_wstrb <= strb;
+        do @(posedge clk); while (!s_wready);
+        s_wvalid <= 1'b0;
+      end
+    join
+    repeat ($urandom_range(2)) @(posedge clk);
+    s_bready <= 1'b1;
+    do @(posedge clk); while (!s_bvalid);
+    s_bready <= 1'b0;
+    if (s_bresp != AXI_RESP_OKAY) fail("register write response");
+  endtask
+
+  task automatic axil_read(input logic [AXIL_ADDR_W-1:0] addr, output logic [31:0] data);
+    repeat ($urandom_range(1)) @(posedge clk);
+    s_arvalid <= 1'b1;
+    s_araddr <= addr;
+    do @(posedge clk); while (!s_arready);
+    s_arvalid <= 1'b0;
+    repeat ($urandom_range(2)) @(posedge clk);
+    s_rready <= 1'b1;
+    do @(posedge clk); while (!s_rvalid);
+    s_rready <= 1'b0;
+    data = s_rdata;
+    if (s_rresp != AXI_RESP_OKAY) fail("register read response");
+  endtask
+
+  task automatic expect_reg(input logic [AXIL_ADDR_W-1:0] addr, input logic [31:0] value,
+                            input string what);
+    logic [31:0] data;
+    axil_read(addr, data);
+    if (data !== value) fail($sformatf("%s: register %03h reads %08h, expected %08h", what, addr,
+                                       data, value));
+  endtask
+
+  // Apply reset and access the slave in the first cycle after it
+  task automatic apply_reset();
+    logic [31:0] data;
+    rst_n <= 1'b0;
+    repeat (5) @(posedge clk);
+    if (s_awready || s_wready || s_arready || s_bvalid || s_rvalid || arvalid || c_awvalid
+        || c_wvalid || tb_ing_valid || cb_valid || status_ready || rready)
+      fail("ready or valid high in reset");
+    rst_n <= 1'b1;
+    s_arvalid <= 1'b1;
+    s_araddr <= REG_ID;
+    s_awvalid <= 1'b1;
+    s_awaddr <= REG_IRQ_ENABLE;
+    s_wvalid <= 1'b1;
+    s_wdata <= 32'h5;
+    s_wstrb <= 4'hF;
+    fork
+      begin
+        do @(posedge clk); while (!s_arready);
+        s_arvalid <= 1'b0;
+        s_rready <= 1'b1;
+        do @(posedge clk); while (!s_rvalid);
+        s_rready <= 1'b0;
+        if (s_rdata != ID_VALUE) fail("read in the first cycle after reset");
+      end
+      begin
+        do @(posedge clk); while (!s_awready);
+        s_awvalid <= 1'b0;
+      end
+      begin
+        do @(posedge clk); while (!s_wready);
+        s_wvalid <= 1'b0;
+      end
+    join
+    s_bready <= 1'b1;
+    do @(posedge clk); while (!s_bvalid);
+    s_bready <= 1'b0;
+    axil_read(REG_IRQ_ENABLE, data);
+    if (data != 32'h5) fail("write in the first cycle after reset");
+    axil_write(REG_IRQ_ENABLE, 32'h0);
+  endtask
+
+  // Register map, access types and interrupt rules
+  task automatic register_test();
+    logic [31:0] data;
+    bit aw_done;
+    bit w_done;
+    logic [AXIL_ADDR_W-1:0] zero_regs [20];
+    zero_regs = '{REG_DESC_BASE_LO, REG_DESC_BASE_HI, REG_DESC_PROD, REG_DESC_CONS,
+                  REG_CMPL_BASE_LO, REG_CMPL_BASE_HI, REG_CMPL_PROD, REG_CMPL_CONS,
+                  REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_ERR_TAG, REG_ERR_DESC, REG_ERR_LENGTH,
+                  REG_ERR_HARQ, REG_ERR_WRITE, REG_PERF_BLOCKS, REG_PERF_ITERS, REG_PERF_BUSY,
+                  12'h0FC, 12'h018};
+    $display("ym_front_tb: register test");
+    expect_reg(REG_ID, ID_VALUE, "reset");
+    expect_reg(REG_VERSION, VERSION_VALUE, "reset");
+    expect_reg(REG_BUILD, 32'(Z_MAX) | (32'(HARQ_COMPAND) << 17) | (32'd1 << 16), "reset");
+    expect_reg(REG_CONTROL, 0, "reset");
+    expect_reg(REG_STATUS, 0, "reset");
+    expect_reg(REG_DESC_SIZE, 1, "reset");
+    expect_reg(REG_CMPL_SIZE, 1, "reset");
+    foreach (zero_regs[i]) expect_reg(zero_regs[i], 0, "reset");
+
+    // Read-write fields, alignment and strobes
+    axil_write(REG_DESC_BASE_LO, 32'hFFFF_FFFF);
+    expect_reg(REG_DESC_BASE_LO, 32'hFFFF_FFC0, "descriptor base alignment");
+    axil_write(REG_CMPL_BASE_LO, 32'hFFFF_FFFF);
+    expect_reg(REG_CMPL_BASE_LO, 32'hFFFF_FF00, "completion base alignment");
+    axil_write(REG_DESC_BASE_HI, 32'h1122_3344);
+    axil_write(REG_DESC_BASE_HI, 32'hAABB_CCDD, 4'b0010);
+    expect_reg(REG_DESC_BASE_HI, 32'h1122_CC44, "byte strobes");
+
+    // Ring sizes and indices outside their range are ignored
+    axil_write(REG_DESC_SIZE, 0);
+    expect_reg(REG_DESC_SIZE, 1, "size zero ignored");
+    axil_write(REG_DESC_SIZE, 65537);
+    expect_reg(REG_DESC_SIZE, 1, "size above 65536 ignored");
+    axil_write(REG_DESC_SIZE, 65536);
+    expect_reg(REG_DESC_SIZE, 65536, "size 65536");
+    axil_write(REG_DESC_SIZE, 100);
+    axil_write(REG_DESC_PROD, 100);
+    expect_reg(REG_DESC_PROD, 0, "producer at the size ignored");
+    axil_write(REG_DESC_PROD, 99);
+    expect_reg(REG_DESC_PROD, 99, "producer below the size");
+    axil_write(REG_DESC_PROD, 0);
+    axil_write(REG_CMPL_SIZE, 7);
+    axil_write(REG_CMPL_CONS, 7);
+    expect_reg(REG_CMPL_CONS, 0, "consumer at the size ignored");
+    axil_write(REG_CMPL_CONS, 6);
+    expect_reg(REG_CMPL_CONS, 6, "consumer below the size");
+    axil_write(REG_CMPL_CONS, 0);
+
+    // Read-only registers ignore writes
+    axil_write(REG_ID, 32'h0);
+    expect_reg(REG_ID, ID_VALUE, "ID is read-only");
+    axil_write(REG_DESC_CONS, 32'h5);
+    expect_reg(REG_DESC_CONS, 0, "DESC_CONS is read-only");
+    axil_write(REG_CMPL_PROD, 32'h5);
+    expect_reg(REG_CMPL_PROD, 0, "CMPL_PROD is read-only");
+
+    // Interrupt: level, enable, write-1-to-clear, set wins over clear
+    tag_drop_force = 1'b1;
+    @(posedge clk);
+    tag_drop_force = 1'b0;
+    @(posedge clk);
+    expect_reg(REG_IRQ_STATUS, 32'h2, "tag-drop cause");
+    expect_reg(REG_ERR_TAG, 32'h1, "tag-drop count");
+    if (irq) fail("interrupt while disabled");
+    axil_write(REG_IRQ_ENABLE, 32'hF);
+    @(posedge clk);
+    if (!irq) fail("interrupt not raised");
+    axil_write(REG_IRQ_STATUS, 32'h1);
+    expect_reg(REG_IRQ_STATUS, 32'h2, "clear of another cause");
+    tag_drop_on_write = 1'b1;
+    axil_write(REG_IRQ_STATUS, 32'h2);
+    tag_drop_on_write = 1'b0;
+    expect_reg(REG_IRQ_STATUS, 32'h2, "set wins over clear");
+    expect_reg(REG_ERR_TAG, 32'h2, "count of the pulse in the write cycle");
+    axil_write(REG_IRQ_STATUS, 32'h2);
+    expect_reg(REG_IRQ_STATUS, 32'h0, "write-1-to-clear");
+    @(posedge clk);
+    if (irq) fail("interrupt not cleared");
+    axil_write(REG_ERR_TAG, 32'h0);
+    expect_reg(REG_ERR_TAG, 32'h0, "counter cleared by a write");
+    axil_write(REG_IRQ_ENABLE, 32'h0);
+    tag_drop_count = 0;
+
+    // Soft reset while idle: writes held off, reads served, bit clears itself
+    axil_write(REG_CONTROL, 32'h2);
+    expect_reg(REG_CONTROL, 32'h2, "soft reset in progress");
+    expect_reg(REG_STATUS, 32'h2, "status during soft reset");
+    s_awvalid <= 1'b1;
+    s_awaddr <= REG_IRQ_ENABLE;
+    s_wvalid <= 1'b1;
+    s_wdata <= 32'h3;
+    s_wstrb <= 4'hF;
+    aw_done = 1'b0;
+    w_done = 1'b0;
+    while (!(aw_done && w_done)) begin
+      @(posedge clk);
+      if (u_dut.srst_active && (s_awready || s_wready)) fail("write accepted during soft reset");
+      if (s_awvalid && s_awready) begin
+        aw_done = 1'b1;
+        s_awvalid <= 1'b0;
+      end
+      if (s_wvalid && s_wready) begin
+        w_done = 1'b1;
+        s_wvalid <= 1'b0;
+      end
+    end
+    s_bready <= 1'b1;
+    do @(posedge clk); while (!s_bvalid);
+    s_bready <= 1'b0;
+    expect_reg(REG_CONTROL, 32'h0, "soft reset bit clears itself");
+    expect_reg(REG_IRQ_ENABLE, 32'h3, "write held over the soft reset");
+    axil_write(REG_IRQ_ENABLE, 32'h0);
+    if (errors == 0) $display("ym_front_tb: register test done");
+    data = 0;
+  endtask
+
+  // Expected completion entry of one job
+  function automatic logic [511:0] expect_beat(input int v, input int beat);
+    logic [511:0] w;
+    expect_t e;
+    int sum;
+    bit all_ok;
+    w = '0;
+    e = expect_vec[v];
+    if (beat == 0) begin
+      sum = 0;
+      all_ok = 1'b1;
+      for (int r = 0; r < e.num_cb; r++) begin
+        sum += cb_status_vec[v][r][6:0];
+        all_ok &= cb_status_vec[v][r][7];
+      end
+      w[15:0] = desc_vec[v][15:0];
+      w[16 + CST_DESC_ERR] = e.desc_err;
+      if (!e.desc_err) begin
+        w[16 + CST_LEN_ERR] = len_err_vec[v];
+        w[16 + CST_HARQ_ERR] = harq_err_vec[v];
+        w[16 + CST_OUT_ERR] = out_err_vec[v];
+        w[16 + CST_TB_CRC_OK] = tb_crc_vec[v];
+        w[16 + CST_ALL_CB_OK] = all_ok;
+        w[31:24] = e.num_cb;
+        w[47:32] = 16'(sum);
+      end
+      w[127:64] = desc_vec[v][383:320];
+    end else begin
+      for (int b = 0; b < 64; b++) begin
+        int r;
+        r = (beat - 1) * 64 + b;
+        if (!e.desc_err && r < e.num_cb) w[8*b+:8] = cb_status_vec[v][r];
+      end
+    end
+    return w;
+  endfunction
+
+  // Software: fill the descriptor ring and consume completions
+  int sw_prod = 0;
+  int exp_desc_err = 0, exp_len_err = 0, exp_harq_err = 0, exp_out_err = 0;
+
+  task automatic consume_completions();
+    logic [31:0] prod;
+    axil_read(REG_CMPL_PROD, prod);
+    while (sw_cmpl_cons != int'(prod)) begin
+      int v;
+      if (era_cmpl >= era_vec.size()) begin
+        fail("completion beyond the submitted jobs");
+        break;
+      end
+      v = era_vec[era_cmpl];
+      for (int beat = 0; beat < CMPL_BEATS; beat++) begin
+        logic [511:0] got;
+        got = mem_read(CMPL_BASE + CMPL_BYTES * sw_cmpl_cons + 64 * beat);
+        if (got !== expect_beat(v, beat)) begin
+          fail($sformatf("completion %0d (vector %0d) beat %0d: %h, expected %h", era_cmpl, v,
+                         beat, got[127:0], expect_beat(v, beat)));
+        end
+      end
+      if (expect_vec[v].desc_err) exp_desc_err++;
+      else begin
+        exp_len_err += len_err_vec[v];
+        exp_harq_err += harq_err_vec[v];
+        exp_out_err += out_err_vec[v];
+      end
+      era_cmpl++;
+      sw_consumed++;
+      sw_cmpl_cons = (sw_cmpl_cons + 1) % CMPL_RING;
+    end
+    if ($urandom_range(3) == 0) repeat ($urandom_range(300)) @(posedge clk);
+    axil_write(REG_CMPL_CONS, sw_cmpl_cons);
+    if (irq) axil_write(REG_IRQ_STATUS, 32'h1);
+  endtask
+
+  task automatic submit(input int first, input int count);
+    logic [31:0] cons;
+    int next;
+    next = first;
+    while (next < first + count) begin
+      int room;
+      int batch;
+      axil_read(REG_DESC_CONS, cons);
+      room = DESC_RING - 1 - ((sw_prod - int'(cons) + DESC_RING) % DESC_RING);
+      batch = $urandom_range(16, 1);
+      if (batch > room) batch = room;
+      if (batch > first + count - next) batch = first + count - next;
+      for (int i = 0; i < batch; i++) begin
+        host_mem[DESC_BASE + 64 * sw_prod] = desc_vec[next];
+        era_vec.push_back(next);
+        next++;
+        sw_prod = (sw_prod + 1) % DESC_RING;
+      end
+      if (batch > 0) axil_write(REG_DESC_PROD, sw_prod);
+      consume_completions();
+    end
+  endtask
+
+  task automatic drain(input int total);
+    while (era_cmpl < total) begin
+      consume_completions();
+      repeat (20) @(posedge clk);
+    end
+  endtask
+
+  task automatic program_rings();
+    axil_write(REG_DESC_BASE_LO, DESC_BASE[31:0]);
+    axil_write(REG_DESC_BASE_HI, DESC_BASE[63:32]);
+    axil_write(REG_DESC_SIZE, DESC_RING);
+    axil_write(REG_CMPL_BASE_LO, CMPL_BASE[31:0]);
+    axil_write(REG_CMPL_BASE_HI, CMPL_BASE[63:32]);
+    axil_write(REG_CMPL_SIZE, CMPL_RING);
+  endtask
+
+  task automatic soft_reset();
+    logic [31:0] data;
+    axil_write(REG_CONTROL, 32'h3);
+    do axil_read(REG_CONTROL, data); while (data[1]);
+    era_vec.delete();
+    era_cmpl = 0;
+    sw_prod = 0;
+    sw_cmpl_cons = 0;
+    sw_consumed = 0;
+    cmpl_written = 0;
+    expect_reg(REG_DESC_PROD, 0, "soft reset clears DESC_PROD");
+    expect_reg(REG_DESC_CONS, 0, "soft reset clears DESC_CONS");
+    expect_reg(REG_CMPL_PROD, 0, "soft reset clears CMPL_PROD");
+    expect_reg(REG_CMPL_CONS, 0, "soft reset clears CMPL_CONS");
+  endtask
+
+  // Main sequence
+  initial begin
+    string dir;
+    string cmd;
+    int fd;
+    int rc;
+    logic [31:0] data;
+
+    s_awvalid = 0;
+    s_wvalid = 0;
+    s_bready = 0;
+    s_arvalid = 0;
+    s_rready = 0;
+
+    // Generate the vectors with py3gpp
+    dir = "build/unit/ym_front/vectors";
+    cmd = $sformatf("python3 dv/unit/ym_front/gen_derive.py --count %0d --seed %0d --zmax %0d --compand %0d --out %s",
+                    NUM_DESC, $urandom_range(1000), Z_MAX, HARQ_COMPAND, dir);
+    $display("ym_front_tb: %s", cmd);
+    rc = $system(cmd);
+    if (rc != 0) $fatal(1, "vector generator failed (%0d)", rc);
+    $readmemh({dir, "/desc.hex"}, desc_vec);
+    $readmemh({dir, "/expect.hex"}, expect_vec);
+    fd = $fopen({dir, "/expect.hex"}, "r");
+    if (fd == 0 || desc_vec[NUM_DESC - 1] === 'x || expect_vec[NUM_DESC - 1] === 'x)
+      $fatal(1, "vectors missing");
+    $fclose(fd);
+    for (int v = 0; v < NUM_DESC; v++) begin
+      len_err_vec[v] = ($urandom_range(9) == 0);
+      harq_err_vec[v] = ($urandom_range(9) == 0);
+      out_err_vec[v] = ($urandom_range(9) == 0);
+      tb_crc_vec[v] = ($urandom_range(3) != 0);
+      for (int r = 0; r < MAX_CB; r++) cb_status_vec[v][r] = 8'($urandom);
+    end
+
+    apply_reset();
+    register_test();
+
+    // Random jobs through a small completion ring
+    $display("ym_front_tb: %0d random descriptors", NUM_DESC);
+    program_rings();
+    axil_write(REG_IRQ_ENABLE, 32'h1);
+    axil_write(REG_CONTROL, 32'h1);
+    pulses_on = 1'b1;
+    submit(0, NUM_DESC);
+    drain(NUM_DESC);
+    pulses_on = 1'b0;
+    repeat (5) @(posedge clk);
+    $display("ym_front_tb: %0d completions checked, %0d records derived, %0d derivation cycles each",
+             era_cmpl, derived_total, derive_cycles / derived_total);
+    expect_reg(REG_ERR_DESC, exp_desc_err, "ERR_DESC");
+    expect_reg(REG_ERR_LENGTH, exp_len_err, "ERR_LENGTH");
+    expect_reg(REG_ERR_HARQ, exp_harq_err, "ERR_HARQ");
+    expect_reg(REG_ERR_WRITE, exp_out_err, "ERR_WRITE");
+    expect_reg(REG_ERR_TAG, tag_drop_count, "ERR_TAG");
+    expect_reg(REG_PERF_BLOCKS, block_count, "PERF_BLOCKS");
+    expect_reg(REG_PERF_ITERS, iter_count, "PERF_ITERS");
+    expect_reg(REG_STATUS, 0, "idle status");
+    axil_read(REG_PERF_BUSY, data);
+    if (data == 0) fail("PERF_BUSY did not count");
+
+    // Read error halts the ring until a soft reset
+    $display("ym_front_tb: descriptor read error");
+    soft_reset();
+    read_err_addr[DESC_BASE + 64 * 3] = 1'b1;
+    submit(0, 6);
+    repeat (400) @(posedge clk);
+    drain(3);
+    repeat (400) @(posedge clk);
+    consume_completions();
+    if (era_cmpl != 3) fail($sformatf("%0d completions before the halt, expected 3", era_cmpl));
+    expect_reg(REG_DESC_CONS, 3, "DESC_CONS stops at the failed entry");
+    axil_read(REG_STATUS, data);
+    if (data[2] != 1'b1) fail("ring halt not reported");
+    axil_read(REG_IRQ_STATUS, data);
+    if (data[IRQ_RING_HALT] != 1'b1) fail("ring-halt interrupt cause");
+    axil_write(REG_IRQ_STATUS, 32'hF);
+    read_err_addr.delete();
+    soft_reset();
+    expect_reg(REG_STATUS, 0, "soft reset clears the halt");
+    submit(6, 20);
+    drain(20);
+
+    // Soft reset in mid-traffic drops jobs in flight
+    $display("ym_front_tb: soft reset under traffic");
+    soft_reset();
+    for (int i = 0; i < 30; i++) begin
+      host_mem[DESC_BASE + 64 * sw_prod] = desc_vec[26 + i];
+      era_vec.push_back(26 + i);
+      sw_prod = (sw_prod + 1) % DESC_RING;
+    end
+    axil_write(REG_DESC_PROD, sw_prod);
+    repeat ($urandom_range(4000, 300)) @(posedge clk);
+    consume_completions();
+    repeat ($urandom_range(2000, 100)) @(posedge clk);
+    soft_reset();
+    submit(56, 40);
+    drain(40);
+    $display("ym_front_tb: %0d completions after the soft reset", era_cmpl);
+
+    if (errors == 0) $display("PASS ym_front");
+    else $error("ym_front: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

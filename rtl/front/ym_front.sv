@@ -1,0 +1,451 @@
+// Descriptor front end and completion ring
+
+module ym_front
+  import ym_pkg::*;
+#(
+  parameter int unsigned Z_MAX = 384,
+  parameter bit DUAL_ISSUE = 1'b1,
+  parameter bit HARQ_COMPAND = 1'b1
+) (
+  input  logic i_clk,
+  input  logic i_rst_n,
+
+  // Register slave
+  input  logic i_s_axil_awvalid,
+  output logic o_s_axil_awready,
+  input  logic [AXIL_ADDR_W-1:0] i_s_axil_awaddr,
+  input  logic i_s_axil_wvalid,
+  output logic o_s_axil_wready,
+  input  logic [AXIL_DATA_W-1:0] i_s_axil_wdata,
+  input  logic [AXIL_DATA_W/8-1:0] i_s_axil_wstrb,
+  output logic o_s_axil_bvalid,
+  input  logic i_s_axil_bready,
+  output logic [1:0] o_s_axil_bresp,
+  input  logic i_s_axil_arvalid,
+  output logic o_s_axil_arready,
+  input  logic [AXIL_ADDR_W-1:0] i_s_axil_araddr,
+  output logic o_s_axil_rvalid,
+  input  logic i_s_axil_rready,
+  output logic [AXIL_DATA_W-1:0] o_s_axil_rdata,
+  output logic [1:0] o_s_axil_rresp,
+
+  // Descriptor reads on the host master
+  output logic o_m_axi_host_arvalid,
+  input  logic i_m_axi_host_arready,
+  output logic [AXI_ID_W-1:0] o_m_axi_host_arid,
+  output logic [AXI_ADDR_W-1:0] o_m_axi_host_araddr,
+  output logic [AXI_LEN_W-1:0] o_m_axi_host_arlen,
+  output logic [2:0] o_m_axi_host_arsize,
+  output logic [1:0] o_m_axi_host_arburst,
+  output logic [3:0] o_m_axi_host_arcache,
+  output logic [2:0] o_m_axi_host_arprot,
+  input  logic i_m_axi_host_rvalid,
+  output logic o_m_axi_host_rready,
+  input  logic [AXI_ID_W-1:0] i_m_axi_host_rid,
+  input  logic [AXI_DATA_W-1:0] i_m_axi_host_rdata,
+  input  logic [1:0] i_m_axi_host_rresp,
+  input  logic i_m_axi_host_rlast,
+
+  // Completion writes toward the host write arbiter
+  output logic o_cmpl_awvalid,
+  input  logic i_cmpl_awready,
+  output logic [AXI_ADDR_W-1:0] o_cmpl_awaddr,
+  output logic [AXI_LEN_W-1:0] o_cmpl_awlen,
+  output logic o_cmpl_wvalid,
+  input  logic i_cmpl_wready,
+  output logic [AXI_DATA_W-1:0] o_cmpl_wdata,
+  output logic [AXI_STRB_W-1:0] o_cmpl_wstrb,
+  output logic o_cmpl_wlast,
+  input  logic i_cmpl_bvalid,
+  output logic o_cmpl_bready,
+  input  logic [1:0] i_cmpl_bresp,
+
+  // Contexts to the data path
+  output logic o_tb_ing_valid,
+  input  logic i_tb_ing_ready,
+  output ym_tb_ctx_t o_tb_ing,
+  output logic o_tb_harq_valid,
+  input  logic i_tb_harq_ready,
+  output ym_tb_ctx_t o_tb_harq,
+  output logic o_tb_out_valid,
+  input  logic i_tb_out_ready,
+  output ym_tb_ctx_t o_tb_out,
+  output logic o_cb_rrec_valid,
+  input  logic i_cb_rrec_ready,
+  output ym_cb_ctx_t o_cb_rrec,
+
+  // Reports from the data path
+  input  logic i_ing_done_valid,
+  output logic o_ing_done_ready,
+  input  ym_tb_done_t i_ing_done,
+  input  logic i_harq_done_valid,
+  output logic o_harq_done_ready,
+  input  ym_tb_done_t i_harq_done,
+  input  logic i_out_done_valid,
+  output logic o_out_done_ready,
+  input  ym_tb_done_t i_out_done,
+  input  logic i_cb_status_valid,
+  output logic o_cb_status_ready,
+  input  ym_cb_status_t i_cb_status,
+
+  // Event pulses
+  input  logic i_tag_drop,
+  input  logic i_perf_block,
+  input  logic i_perf_iter,
+
+  // Soft reset
+  output logic o_srst_quiesce,
+  output logic o_srst_clear,
+  input  logic i_axi_idle,
+
+  output logic o_irq
+);
+
+  localparam int unsigned DESC_DEPTH = 4;
+  localparam int unsigned TB_FIFO_DEPTH = 2;
+  localparam int unsigned TB_INFLIGHT = 8;
+  localparam int unsigned TB_CNT_W = $clog2(TB_INFLIGHT + 1);
+
+  logic enable;
+  logic [AXI_ADDR_W-1:0] desc_base;
+  logic [16:0] desc_size;
+  logic [15:0] desc_prod;
+  logic [15:0] desc_cons;
+  logic [AXI_ADDR_W-1:0] cmpl_base;
+  logic [16:0] cmpl_size;
+  logic [15:0] cmpl_cons;
+  logic [15:0] cmpl_prod;
+  logic srst_request;
+  logic srst_active;
+  logic srst_quiesce;
+  logic srst_clear;
+  logic halted;
+  logic halt_event;
+  logic fetch_idle;
+  logic cmpl_idle;
+  logic busy;
+
+  logic job_valid;
+  logic job_ready;
+  ym_job_t job;
+  logic derive_busy;
+  logic tb_valid;
+  logic tb_ready;
+  ym_tb_ctx_t tb;
+
+  logic ing_fifo_ready;
+  logic harq_fifo_ready;
+  logic out_fifo_ready;
+  logic info_ready;
+  logic gen_ready;
+  logic fork_go;
+  logic [TB_CNT_W-1:0] tb_count;
+
+  logic cmpl_event;
+  logic cmpl_write_err;
+  logic desc_err_event;
+  logic len_err_event;
+  logic harq_err_event;
+  logic out_err_event;
+
+  ym_regs #(
+    .Z_MAX(Z_MAX),
+    .DUAL_ISSUE(DUAL_ISSUE),
+    .HARQ_COMPAND(HARQ_COMPAND)
+  ) u_regs (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_s_axil_awvalid(i_s_axil_awvalid),
+    .o_s_axil_awready(o_s_axil_awready),
+    .i_s_axil_awaddr(i_s_axil_awaddr),
+    .i_s_axil_wvalid(i_s_axil_wvalid),
+    .o_s_axil_wready(o_s_axil_wready),
+    .i_s_axil_wdata(i_s_axil_wdata),
+    .i_s_axil_wstrb(i_s_axil_wstrb),
+    .o_s_axil_bvalid(o_s_axil_bvalid),
+    .i_s_axil_bready(i_s_axil_bready),
+    .o_s_axil_bresp(o_s_axil_bresp),
+    .i_s_axil_arvalid(i_s_axil_arvalid),
+    .o_s_axil_arready(o_s_axil_arready),
+    .i_s_axil_araddr(i_s_axil_araddr),
+    .o_s_axil_rvalid(o_s_axil_rvalid),
+    .i_s_axil_rready(i_s_axil_rready),
+    .o_s_axil_rdata(o_s_axil_rdata),
+    .o_s_axil_rresp(o_s_axil_rresp),
+    .o_enable(enable),
+    .o_desc_base(desc_base),
+    .o_desc_size(desc_size),
+    .o_desc_prod(desc_prod),
+    .o_cmpl_base(cmpl_base),
+    .o_cmpl_size(cmpl_size),
+    .o_cmpl_cons(cmpl_cons),
+    .o_srst_request(srst_request),
+    .i_srst_active(srst_active),
+    .i_srst_clear(srst_clear),
+    .i_busy(busy),
+    .i_halted(halted),
+    .i_desc_cons(desc_cons),
+    .i_cmpl_prod(cmpl_prod),
+    .i_cmpl_event(cmpl_event),
+    .i_cmpl_write_err(cmpl_write_err),
+    .i_halt_event(halt_event),
+    .i_tag_drop(i_tag_drop),
+    .i_desc_err_event(desc_err_event),
+    .i_len_err_event(len_err_event),
+    .i_harq_err_event(harq_err_event),
+    .i_out_err_event(out_err_event),
+    .i_perf_block(i_perf_block),
+    .i_perf_iter(i_perf_iter),
+    .o_irq(o_irq)
+  );
+
+  ym_srst u_srst (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_request(srst_request),
+    .i_own_idle(fetch_idle && cmpl_idle),
+    .i_axi_idle(i_axi_idle),
+    .o_srst_quiesce(srst_quiesce),
+    .o_srst_clear(srst_clear),
+    .o_active(srst_active)
+  );
+
+  assign o_srst_quiesce = srst_quiesce;
+  assign o_srst_clear = srst_clear;
+
+  ym_desc_fetch #(
+    .DEPTH(DESC_DEPTH)
+  ) u_fetch (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_srst_quiesce(srst_quiesce),
+    .i_srst_clear(srst_clear),
+    .i_enable(enable),
+    .i_desc_base(desc_base),
+    .i_desc_size(desc_size),
+    .i_desc_prod(desc_prod),
+    .o_desc_cons(desc_cons),
+    .o_halted(halted),
+    .o_halt_event(halt_event),
+    .o_idle(fetch_idle),
+    .o_m_axi_host_arvalid(o_m_axi_host_arvalid),
+    .i_m_axi_host_arready(i_m_axi_host_arready),
+    .o_m_axi_host_arid(o_m_axi_host_arid),
+    .o_m_axi_host_araddr(o_m_axi_host_araddr),
+    .o_m_axi_host_arlen(o_m_axi_host_arlen),
+    .o_m_axi_host_arsize(o_m_axi_host_arsize),
+    .o_m_axi_host_arburst(o_m_axi_host_arburst),
+    .o_m_axi_host_arcache(o_m_axi_host_arcache),
+    .o_m_axi_host_arprot(o_m_axi_host_arprot),
+    .i_m_axi_host_rvalid(i_m_axi_host_rvalid),
+    .o_m_axi_host_rready(o_m_axi_host_rready),
+    .i_m_axi_host_rid(i_m_axi_host_rid),
+    .i_m_axi_host_rdata(i_m_axi_host_rdata),
+    .i_m_axi_host_rresp(i_m_axi_host_rresp),
+    .i_m_axi_host_rlast(i_m_axi_host_rlast),
+    .o_job_valid(job_valid),
+    .i_job_ready(job_ready && !srst_quiesce),
+    .o_job(job)
+  );
+
+  // Hold new descriptors back while a soft reset drains the pipeline
+  ym_derive #(
+    .Z_MAX(Z_MAX),
+    .HARQ_COMPAND(HARQ_COMPAND)
+  ) u_derive (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_srst_clear(srst_clear),
+    .i_job_valid(job_valid && !srst_quiesce),
+    .o_job_ready(job_ready),
+    .i_job(job),
+    .o_tb_valid(tb_valid),
+    .i_tb_ready(tb_ready),
+    .o_tb(tb),
+    .o_busy(derive_busy)
+  );
+
+  // Fork each record to the three unit queues, the completion queue and the block walker
+  assign fork_go = tb_valid && ing_fifo_ready && harq_fifo_ready && out_fifo_ready && info_ready
+                && (tb.desc_err || gen_ready);
+  assign tb_ready = fork_go;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // The unit queues need no occupancy, because the fork looks only at their ready
+  ym_fifo #(
+    .WIDTH($bits(ym_tb_ctx_t)),
+    .DEPTH(TB_FIFO_DEPTH)
+  ) u_tb_ing_fifo (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_clr(srst_clear),
+    .i_valid(fork_go),
+    .o_ready(ing_fifo_ready),
+    .i_data(tb),
+    .o_valid(o_tb_ing_valid),
+    .i_ready(i_tb_ing_ready),
+    .o_data(o_tb_ing),
+    .o_count()
+  );
+
+  ym_fifo #(
+    .WIDTH($bits(ym_tb_ctx_t)),
+    .DEPTH(TB_FIFO_DEPTH)
+  ) u_tb_harq_fifo (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_clr(srst_clear),
+    .i_valid(fork_go),
+    .o_ready(harq_fifo_ready),
+    .i_data(tb),
+    .o_valid(o_tb_harq_valid),
+    .i_ready(i_tb_harq_ready),
+    .o_data(o_tb_harq),
+    .o_count()
+  );
+
+  ym_fifo #(
+    .WIDTH($bits(ym_tb_ctx_t)),
+    .DEPTH(TB_FIFO_DEPTH)
+  ) u_tb_out_fifo (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_clr(srst_clear),
+    .i_valid(fork_go),
+    .o_ready(out_fifo_ready),
+    .i_data(tb),
+    .o_valid(o_tb_out_valid),
+    .i_ready(i_tb_out_ready),
+    .o_data(o_tb_out),
+    .o_count()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  ym_cb_gen u_cb_gen (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_srst_clear(srst_clear),
+    .i_tb_valid(fork_go && !tb.desc_err),
+    .o_tb_ready(gen_ready),
+    .i_tb(tb),
+    .o_cb_rrec_valid(o_cb_rrec_valid),
+    .i_cb_rrec_ready(i_cb_rrec_ready),
+    .o_cb_rrec(o_cb_rrec)
+  );
+
+  ym_cmpl #(
+    .TB_DEPTH(TB_INFLIGHT)
+  ) u_cmpl (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_srst_quiesce(srst_quiesce),
+    .i_srst_clear(srst_clear),
+    .i_info_valid(fork_go),
+    .o_info_ready(info_ready),
+    .i_info_tag(tb.job.tag),
+    .i_info_cookie(tb.job.cookie),
+    .i_info_num_cb(tb.num_cb),
+    .i_info_desc_err(tb.desc_err),
+    .i_ing_done_valid(i_ing_done_valid),
+    .o_ing_done_ready(o_ing_done_ready),
+    .i_ing_done(i_ing_done),
+    .i_harq_done_valid(i_harq_done_valid),
+    .o_harq_done_ready(o_harq_done_ready),
+    .i_harq_done(i_harq_done),
+    .i_out_done_valid(i_out_done_valid),
+    .o_out_done_ready(o_out_done_ready),
+    .i_out_done(i_out_done),
+    .i_cb_status_valid(i_cb_status_valid),
+    .o_cb_status_ready(o_cb_status_ready),
+    .i_cb_status(i_cb_status),
+    .i_cmpl_base(cmpl_base),
+    .i_cmpl_size(cmpl_size),
+    .i_cmpl_cons(cmpl_cons),
+    .o_cmpl_prod(cmpl_prod),
+    .o_cmpl_awvalid(o_cmpl_awvalid),
+    .i_cmpl_awready(i_cmpl_awready),
+    .o_cmpl_awaddr(o_cmpl_awaddr),
+    .o_cmpl_awlen(o_cmpl_awlen),
+    .o_cmpl_wvalid(o_cmpl_wvalid),
+    .i_cmpl_wready(i_cmpl_wready),
+    .o_cmpl_wdata(o_cmpl_wdata),
+    .o_cmpl_wstrb(o_cmpl_wstrb),
+    .o_cmpl_wlast(o_cmpl_wlast),
+    .i_cmpl_bvalid(i_cmpl_bvalid),
+    .o_cmpl_bready(o_cmpl_bready),
+    .i_cmpl_bresp(i_cmpl_bresp),
+    .o_done_event(cmpl_event),
+    .o_write_err_event(cmpl_write_err),
+    .o_desc_err_event(desc_err_event),
+    .o_len_err_event(len_err_event),
+    .o_harq_err_event(harq_err_event),
+    .o_out_err_event(out_err_event),
+    .o_idle(cmpl_idle),
+    .o_tb_count(tb_count)
+  );
+
+  // Report busy while any descriptor is fetched, derived, in flight or being completed
+  assign busy = (enable && !halted && desc_cons != desc_prod) || !fetch_idle || job_valid
+             || derive_busy || tb_valid || (tb_count != '0) || !cmpl_idle;
+
+`ifndef SYNTHESIS
+  // Count accepted descriptors and issued completions; reset both where a soft reset drops jobs
+  logic [31:0] accepted_r;
+  logic [31:0] completed_r;
+  logic front_empty;
+  struct packed {
+    logic [TAG_W-1:0] tag;
+    logic [63:0] cookie;
+  } accepted_queue[$];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || srst_clear) begin
+      accepted_r <= '0;
+      completed_r <= '0;
+      accepted_queue.delete();
+    end else begin
+      if (u_fetch.fifo_push) begin
+        accepted_r <= accepted_r + 1'b1;
+        accepted_queue.push_back({i_m_axi_host_rdata[15:0], i_m_axi_host_rdata[383:320]});
+      end
+      if (u_cmpl.issue) begin
+        completed_r <= completed_r + 1'b1;
+        if (accepted_queue.size() == 0) begin
+          $error("completion issued with no accepted descriptor");
+        end else begin
+          if (accepted_queue[0].tag != u_cmpl.info.tag
+              || accepted_queue[0].cookie != u_cmpl.info.cookie) begin
+            $error("completion out of order: tag %h cookie %h, expected tag %h cookie %h",
+                   u_cmpl.info.tag, u_cmpl.info.cookie, accepted_queue[0].tag,
+                   accepted_queue[0].cookie);
+          end
+          void'(accepted_queue.pop_front());
+        end
+      end
+    end
+  end
+
+  assign front_empty = !job_valid && !derive_busy && !tb_valid && (tb_count == '0);
+
+  a_complete_at_most_once: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    completed_r <= accepted_r);
+  a_complete_all: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    front_empty |-> completed_r == accepted_r);
+  a_fork_fits: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fork_go |-> ing_fifo_ready && harq_fifo_ready && out_fifo_ready && info_ready);
+  a_tb_ing_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_tb_ing_valid && !i_tb_ing_ready |=> $past(srst_clear) || (o_tb_ing_valid && $stable(o_tb_ing)));
+  a_tb_harq_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_tb_harq_valid && !i_tb_harq_ready |=> $past(srst_clear) || (o_tb_harq_valid && $stable(o_tb_harq)));
+  a_tb_out_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_tb_out_valid && !i_tb_out_ready |=> $past(srst_clear) || (o_tb_out_valid && $stable(o_tb_out)));
+  a_quiet_in_reset: assert property (@(posedge i_clk)
+    !i_rst_n && $past(!i_rst_n) |-> !o_s_axil_awready && !o_s_axil_wready && !o_s_axil_arready
+      && !o_s_axil_bvalid && !o_s_axil_rvalid && !o_m_axi_host_arvalid
+      && !o_m_axi_host_rready && !o_cmpl_awvalid && !o_cmpl_wvalid && !o_cmpl_bready
+      && !o_ing_done_ready && !o_harq_done_ready && !o_out_done_ready
+      && !o_cb_status_ready && !o_tb_ing_valid && !o_tb_harq_valid && !o_tb_out_valid
+      && !o_cb_rrec_valid && !o_srst_quiesce && !o_srst_clear);
+`endif
+
+endmodule

@@ -1,0 +1,356 @@
+// Register slave, counters and interrupt
+
+module ym_regs
+  import ym_pkg::*;
+#(
+  parameter int unsigned Z_MAX = 384,
+  parameter bit DUAL_ISSUE = 1'b1,
+  parameter bit HARQ_COMPAND = 1'b1
+) (
+  input  logic i_clk,
+  input  logic i_rst_n,
+
+  input  logic i_s_axil_awvalid,
+  output logic o_s_axil_awready,
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Registers are word-wide, so the byte offset of an address is ignored
+  input  logic [AXIL_ADDR_W-1:0] i_s_axil_awaddr,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic i_s_axil_wvalid,
+  output logic o_s_axil_wready,
+  input  logic [AXIL_DATA_W-1:0] i_s_axil_wdata,
+  input  logic [AXIL_DATA_W/8-1:0] i_s_axil_wstrb,
+  output logic o_s_axil_bvalid,
+  input  logic i_s_axil_bready,
+  output logic [1:0] o_s_axil_bresp,
+  input  logic i_s_axil_arvalid,
+  output logic o_s_axil_arready,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  logic [AXIL_ADDR_W-1:0] i_s_axil_araddr,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output logic o_s_axil_rvalid,
+  input  logic i_s_axil_rready,
+  output logic [AXIL_DATA_W-1:0] o_s_axil_rdata,
+  output logic [1:0] o_s_axil_rresp,
+
+  output logic o_enable,
+  output logic [AXI_ADDR_W-1:0] o_desc_base,
+  output logic [16:0] o_desc_size,
+  output logic [15:0] o_desc_prod,
+  output logic [AXI_ADDR_W-1:0] o_cmpl_base,
+  output logic [16:0] o_cmpl_size,
+  output logic [15:0] o_cmpl_cons,
+  output logic o_srst_request,
+
+  input  logic i_srst_active,
+  input  logic i_srst_clear,
+  input  logic i_busy,
+  input  logic i_halted,
+  input  logic [15:0] i_desc_cons,
+  input  logic [15:0] i_cmpl_prod,
+
+  input  logic i_cmpl_event,
+  input  logic i_cmpl_write_err,
+  input  logic i_halt_event,
+  input  logic i_tag_drop,
+  input  logic i_desc_err_event,
+  input  logic i_len_err_event,
+  input  logic i_harq_err_event,
+  input  logic i_out_err_event,
+  input  logic i_perf_block,
+  input  logic i_perf_iter,
+
+  output logic o_irq
+);
+
+  localparam int unsigned NUM_COUNTERS = 8;
+  localparam int unsigned CNT_ERR_TAG = 0;
+  localparam int unsigned CNT_ERR_DESC = 1;
+  localparam int unsigned CNT_ERR_LENGTH = 2;
+  localparam int unsigned CNT_ERR_HARQ = 3;
+  localparam int unsigned CNT_ERR_WRITE = 4;
+  localparam int unsigned CNT_PERF_BLOCKS = 5;
+  localparam int unsigned CNT_PERF_ITERS = 6;
+  localparam int unsigned CNT_PERF_BUSY = 7;
+  localparam logic [16:0] RING_MAX = 17'd65536;
+
+  // Merge the strobed bytes of a write into an old value
+  function automatic logic [31:0] merge(input logic [31:0] old, input logic [31:0] data,
+                                        input logic [3:0] strb);
+    logic [31:0] value;
+    value = old;
+    for (int b = 0; b < 4; b++) begin
+      if (strb[b]) value[8*b+:8] = data[8*b+:8];
+    end
+    return value;
+  endfunction
+
+  // Address of a counter register
+  function automatic logic [AXIL_ADDR_W-1:0] counter_addr(input int index);
+    case (index)
+      CNT_ERR_TAG: return REG_ERR_TAG;
+      CNT_ERR_DESC: return REG_ERR_DESC;
+      CNT_ERR_LENGTH: return REG_ERR_LENGTH;
+      CNT_ERR_HARQ: return REG_ERR_HARQ;
+      CNT_ERR_WRITE: return REG_ERR_WRITE;
+      CNT_PERF_BLOCKS: return REG_PERF_BLOCKS;
+      CNT_PERF_ITERS: return REG_PERF_ITERS;
+      default: return REG_PERF_BUSY;
+    endcase
+  endfunction
+
+  function automatic logic ring_size_ok(input logic [31:0] value);
+    return value != '0 && value <= 32'(RING_MAX);
+  endfunction
+
+  // Add up to two events with saturation
+  function automatic logic [31:0] count_add(input logic [31:0] value, input logic [1:0] step);
+    logic [32:0] sum;
+    sum = {1'b0, value} + 33'(step);
+    return sum[32] ? 32'hFFFF_FFFF : sum[31:0];
+  endfunction
+
+  logic up_r;
+  logic aw_full_r;
+  logic [AXIL_ADDR_W-1:2] aw_addr_r;
+  logic w_full_r;
+  logic [AXIL_DATA_W-1:0] w_data_r;
+  logic [AXIL_DATA_W/8-1:0] w_strb_r;
+  logic bvalid_r;
+  logic rvalid_r;
+  logic [AXIL_DATA_W-1:0] rdata_r;
+
+  logic enable_r;
+  logic [AXI_ADDR_W-1:0] desc_base_r;
+  logic [16:0] desc_size_r;
+  logic [15:0] desc_prod_r;
+  logic [AXI_ADDR_W-1:0] cmpl_base_r;
+  logic [16:0] cmpl_size_r;
+  logic [15:0] cmpl_cons_r;
+  logic [IRQ_W-1:0] irq_status_r;
+  logic [IRQ_W-1:0] irq_enable_r;
+  logic write_err_r;
+  logic [31:0] counter_r [NUM_COUNTERS];
+
+  logic do_write;
+  logic [AXIL_ADDR_W-1:0] waddr;
+  logic [31:0] wdata;
+  logic [3:0] wstrb;
+  logic [IRQ_W-1:0] irq_set;
+  logic [IRQ_W-1:0] irq_clear;
+  logic [1:0] count_step [NUM_COUNTERS];
+  logic [31:0] read_value;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      up_r <= 1'b0;
+    end else begin
+      up_r <= 1'b1;
+    end
+  end
+
+  // Hold address and data until both halves of a write are in
+  assign o_s_axil_awready = up_r && !aw_full_r && !i_srst_active;
+  assign o_s_axil_wready = up_r && !w_full_r && !i_srst_active;
+  assign do_write = aw_full_r && w_full_r && !bvalid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_full_r <= 1'b0;
+      w_full_r <= 1'b0;
+      bvalid_r <= 1'b0;
+    end else begin
+      if (i_s_axil_awvalid && o_s_axil_awready) aw_full_r <= 1'b1;
+      else if (do_write) aw_full_r <= 1'b0;
+      if (i_s_axil_wvalid && o_s_axil_wready) w_full_r <= 1'b1;
+      else if (do_write) w_full_r <= 1'b0;
+      if (do_write) bvalid_r <= 1'b1;
+      else if (i_s_axil_bready) bvalid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_s_axil_awvalid && o_s_axil_awready) aw_addr_r <= i_s_axil_awaddr[AXIL_ADDR_W-1:2];
+    if (i_s_axil_wvalid && o_s_axil_wready) begin
+      w_data_r <= i_s_axil_wdata;
+      w_strb_r <= i_s_axil_wstrb;
+    end
+  end
+
+  assign waddr = {aw_addr_r, 2'b00};
+  assign wdata = w_data_r;
+  assign wstrb = w_strb_r;
+
+  // Collect interrupt causes
+  always_comb begin
+    irq_set = '0;
+    irq_set[IRQ_CMPL] = i_cmpl_event;
+    irq_set[IRQ_TAG_DROP] = i_tag_drop;
+    irq_set[IRQ_RING_HALT] = i_halt_event;
+    irq_set[IRQ_CMPL_WRITE_ERR] = i_cmpl_write_err;
+    irq_clear = '0;
+    if (do_write && waddr == REG_IRQ_STATUS && wstrb[0]) irq_clear = wdata[IRQ_W-1:0];
+  end
+
+  // Collect counter events
+  always_comb begin
+    count_step[CNT_ERR_TAG] = {1'b0, i_tag_drop};
+    count_step[CNT_ERR_DESC] = 2'(i_desc_err_event) + 2'(i_halt_event);
+    count_step[CNT_ERR_LENGTH] = {1'b0, i_len_err_event};
+    count_step[CNT_ERR_HARQ] = {1'b0, i_harq_err_event};
+    count_step[CNT_ERR_WRITE] = 2'(i_out_err_event) + 2'(i_cmpl_write_err);
+    count_step[CNT_PERF_BLOCKS] = {1'b0, i_perf_block};
+    count_step[CNT_PERF_ITERS] = {1'b0, i_perf_iter};
+    count_step[CNT_PERF_BUSY] = {1'b0, i_busy};
+  end
+
+  // Update the register file
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      enable_r <= 1'b0;
+      desc_base_r <= '0;
+      desc_size_r <= 17'd1;
+      desc_prod_r <= '0;
+      cmpl_base_r <= '0;
+      cmpl_size_r <= 17'd1;
+      cmpl_cons_r <= '0;
+      irq_status_r <= '0;
+      irq_enable_r <= '0;
+      write_err_r <= 1'b0;
+      for (int c = 0; c < NUM_COUNTERS; c++) counter_r[c] <= '0;
+    end else begin
+      irq_status_r <= (irq_status_r & ~irq_clear) | irq_set;
+      if (i_cmpl_write_err) write_err_r <= 1'b1;
+      else if (do_write && waddr == REG_STATUS && wstrb[0] && wdata[3]) write_err_r <= 1'b0;
+
+      for (int c = 0; c < NUM_COUNTERS; c++) begin
+        if (do_write && waddr == counter_addr(c)) begin
+          counter_r[c] <= 32'(count_step[c]);
+        end else begin
+          counter_r[c] <= count_add(counter_r[c], count_step[c]);
+        end
+      end
+
+      // Take ring sizes of 1 to 65536 and indices below the size, and ignore other values
+      if (do_write) begin
+        case (waddr)
+          REG_CONTROL: if (wstrb[0]) enable_r <= wdata[0];
+          REG_DESC_BASE_LO: desc_base_r[31:0] <= merge(desc_base_r[31:0], wdata, wstrb) & ~32'h3F;
+          REG_DESC_BASE_HI: desc_base_r[63:32] <= merge(desc_base_r[63:32], wdata, wstrb);
+          REG_DESC_SIZE: begin
+            if (ring_size_ok(merge(32'(desc_size_r), wdata, wstrb))) begin
+              desc_size_r <= 17'(merge(32'(desc_size_r), wdata, wstrb));
+            end
+          end
+          REG_DESC_PROD: begin
+            if (merge(32'(desc_prod_r), wdata, wstrb) < 32'(desc_size_r)) begin
+              desc_prod_r <= 16'(merge(32'(desc_prod_r), wdata, wstrb));
+            end
+          end
+          REG_CMPL_BASE_LO: cmpl_base_r[31:0] <= merge(cmpl_base_r[31:0], wdata, wstrb) & ~32'hFF;
+          REG_CMPL_BASE_HI: cmpl_base_r[63:32] <= merge(cmpl_base_r[63:32], wdata, wstrb);
+          REG_CMPL_SIZE: begin
+            if (ring_size_ok(merge(32'(cmpl_size_r), wdata, wstrb))) begin
+              cmpl_size_r <= 17'(merge(32'(cmpl_size_r), wdata, wstrb));
+            end
+          end
+          REG_CMPL_CONS: begin
+            if (merge(32'(cmpl_cons_r), wdata, wstrb) < 32'(cmpl_size_r)) begin
+              cmpl_cons_r <= 16'(merge(32'(cmpl_cons_r), wdata, wstrb));
+            end
+          end
+          REG_IRQ_ENABLE: if (wstrb[0]) irq_enable_r <= wdata[IRQ_W-1:0];
+          default: ;
+        endcase
+      end
+
+      // Clear the ring indices at the end of a soft reset
+      if (i_srst_clear) begin
+        desc_prod_r <= '0;
+        cmpl_cons_r <= '0;
+      end
+    end
+  end
+
+  assign o_srst_request = do_write && (waddr == REG_CONTROL) && wstrb[0] && wdata[1];
+
+  // Select the read value
+  always_comb begin
+    read_value = '0;
+    case ({i_s_axil_araddr[AXIL_ADDR_W-1:2], 2'b00})
+      REG_ID: read_value = ID_VALUE;
+      REG_VERSION: read_value = VERSION_VALUE;
+      REG_BUILD: begin
+        read_value[9:0] = 10'(Z_MAX);
+        read_value[16] = DUAL_ISSUE;
+        read_value[17] = HARQ_COMPAND;
+      end
+      REG_CONTROL: read_value = {30'd0, i_srst_active, enable_r};
+      REG_STATUS: read_value = {28'd0, write_err_r, i_halted, i_srst_active, i_busy};
+      REG_DESC_BASE_LO: read_value = desc_base_r[31:0];
+      REG_DESC_BASE_HI: read_value = desc_base_r[63:32];
+      REG_DESC_SIZE: read_value = 32'(desc_size_r);
+      REG_DESC_PROD: read_value = 32'(desc_prod_r);
+      REG_DESC_CONS: read_value = 32'(i_desc_cons);
+      REG_CMPL_BASE_LO: read_value = cmpl_base_r[31:0];
+      REG_CMPL_BASE_HI: read_value = cmpl_base_r[63:32];
+      REG_CMPL_SIZE: read_value = 32'(cmpl_size_r);
+      REG_CMPL_PROD: read_value = 32'(i_cmpl_prod);
+      REG_CMPL_CONS: read_value = 32'(cmpl_cons_r);
+      REG_IRQ_STATUS: read_value = 32'(irq_status_r);
+      REG_IRQ_ENABLE: read_value = 32'(irq_enable_r);
+      REG_ERR_TAG: read_value = counter_r[CNT_ERR_TAG];
+      REG_ERR_DESC: read_value = counter_r[CNT_ERR_DESC];
+      REG_ERR_LENGTH: read_value = counter_r[CNT_ERR_LENGTH];
+      REG_ERR_HARQ: read_value = counter_r[CNT_ERR_HARQ];
+      REG_ERR_WRITE: read_value = counter_r[CNT_ERR_WRITE];
+      REG_PERF_BLOCKS: read_value = counter_r[CNT_PERF_BLOCKS];
+      REG_PERF_ITERS: read_value = counter_r[CNT_PERF_ITERS];
+      REG_PERF_BUSY: read_value = counter_r[CNT_PERF_BUSY];
+      default: ;
+    endcase
+  end
+
+  assign o_s_axil_arready = up_r && !rvalid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rvalid_r <= 1'b0;
+    end else if (i_s_axil_arvalid && o_s_axil_arready) begin
+      rvalid_r <= 1'b1;
+    end else if (i_s_axil_rready) begin
+      rvalid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_s_axil_arvalid && o_s_axil_arready) rdata_r <= read_value;
+  end
+
+  assign o_s_axil_bvalid = bvalid_r;
+  assign o_s_axil_bresp = AXI_RESP_OKAY;
+  assign o_s_axil_rvalid = rvalid_r;
+  assign o_s_axil_rdata = rdata_r;
+  assign o_s_axil_rresp = AXI_RESP_OKAY;
+
+  assign o_enable = enable_r;
+  assign o_desc_base = desc_base_r;
+  assign o_desc_size = desc_size_r;
+  assign o_desc_prod = desc_prod_r;
+  assign o_cmpl_base = cmpl_base_r;
+  assign o_cmpl_size = cmpl_size_r;
+  assign o_cmpl_cons = cmpl_cons_r;
+  assign o_irq = |(irq_status_r & irq_enable_r);
+
+`ifndef SYNTHESIS
+  a_b_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_s_axil_bvalid && !i_s_axil_bready |=> o_s_axil_bvalid);
+  a_r_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_s_axil_rvalid && !i_s_axil_rready |=> o_s_axil_rvalid && $stable(o_s_axil_rdata));
+  a_no_write_in_srst: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_srst_active |-> !o_s_axil_awready && !o_s_axil_wready);
+  a_irq_set_wins: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    |irq_set |=> (irq_status_r & $past(irq_set)) == $past(irq_set));
+`endif
+
+endmodule
