@@ -437,8 +437,8 @@ Stored HARQ value          8-bit two's complement,  -127 to 127, or companded
                            or 5-bit code            levels -40 to 40
 Channel LLR ch             6-bit two's complement   -31 to 31
 APP, v2c                   8-bit two's complement   -127 to 127
-c2v magnitude              6-bit unsigned           0 to 63
-c2v                        sign and magnitude       -63 to 63
+c2v magnitude              6-bit unsigned           0 to 31
+c2v                        sign and magnitude       -31 to 31
 ``ms_offset``              4-bit unsigned           0 to 15
 Iteration count            7-bit unsigned           0 to 65
 =========================  =======================  =============================
@@ -708,8 +708,12 @@ Per row and lane, in the rotated frame in which row lane l sees column lane
   smallest m of the other columns, and the sign product is the XOR of
   (v2c < 0) over the row. A tie between columns gives the same result
   whichever column is idx.
-* Normalized: s(m) = min(63, floor(3 m / 4)). Offset:
-  s(m) = min(63, max(0, m - ms_offset)).
+* Normalized: s(m) = min(31, floor(3 m / 4)). Offset:
+  s(m) = min(31, max(0, m - ms_offset)).
+  The limit of 31 keeps the sum of a saturated APP and its messages
+  consistent. With a limit of 63 an 8-bit APP drifts once it saturates, and
+  error-free input decoded with early termination off fails from the third
+  iteration on.
 * c2v_new has the magnitude s(min2) for column idx and s(min1) for the
   others. It is negative when the sign product XOR the column's own sign
   (v2c < 0) is 1.

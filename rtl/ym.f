@@ -1,6 +1,32 @@
 rtl/ym_pkg.sv
+rtl/ym_bg_pkg.sv
 rtl/lib/ym_fifo.sv
 rtl/lib/ym_skid.sv
 rtl/lib/ym_ram_1r1w.sv
 rtl/lib/ym_ram_1rw.sv
+rtl/lib/ym_host_wr_arb.sv
+rtl/front/ym_regs.sv
+rtl/front/ym_srst.sv
+rtl/front/ym_divider.sv
+rtl/front/ym_derive.sv
+rtl/front/ym_desc_fetch.sv
+rtl/front/ym_cb_gen.sv
+rtl/front/ym_cmpl.sv
+rtl/front/ym_front.sv
+rtl/front/ym_ingress_align.sv
+rtl/front/ym_ingress_deint.sv
+rtl/front/ym_ingress.sv
+rtl/front/ym_rrec_colmap.sv
+rtl/front/ym_rrec_drain.sv
+rtl/front/ym_rrec.sv
+rtl/front/ym_harq.sv
+rtl/front/ym_chbuf.sv
+rtl/dec/ym_shift.sv
+rtl/dec/ym_crc_wide.sv
+rtl/dec/ym_sched.sv
+rtl/dec/ym_cnu.sv
+rtl/dec/ym_app.sv
+rtl/dec/ym_term.sv
+rtl/dec/ym_dec.sv
+rtl/out/ym_out.sv
 rtl/ym_top.sv

@@ -27,7 +27,7 @@ package ym_pkg;
   localparam int unsigned CMP_W = 5;
   localparam int signed LLR_MAX = 127;
   localparam int signed CH_MAX = 31;
-  localparam int signed C2V_MAX = 63;
+  localparam int signed C2V_MAX = 31;
 
   // Bus geometry
   localparam int unsigned AXI_DATA_W = 512;

@@ -1,0 +1,140 @@
+Decoder layer schedule
+======================
+
+The decoder processes the rows of the base graph as layers in a fixed order,
+and reads and writes the columns of each row in a fixed order. These orders
+are constant tables in the package ``ym_bg_pkg`` (rtl/ym_bg_pkg.sv), next to
+the base graphs themselves. The generator (rtl/gen/gen_tables.py) takes the
+base graphs of 3GPP TS 38.212, Tables 5.3.2-2 and 5.3.2-3, from py3gpp,
+searches the layer order against a cycle-accurate model of the layer pipeline
+(rtl/gen/sched_model.py), and writes the package together with a Python copy
+of the same tables (rtl/gen/ym_tables.py) for the reference model.
+
+The cycle figures below hold only for a pipeline that behaves as the model
+does. If you build the layer pipeline differently, change the model first and
+run the generator again.
+
+Pipeline model
+--------------
+
+=====================  ========================================================
+Item                   Behaviour
+=====================  ========================================================
+Issue                  One circulant per cycle, in the row's read order. The
+                       column is read in its issue cycle.
+Pending bit            One per kernel column. It is set when a layer issues the
+                       read of the column and cleared when that layer writes
+                       the column back.
+Stall                  A read of a pending column waits. Bypass lets it issue
+                       in the cycle of the write that clears the bit.
+Extension column       Never pending and never written.
+Write latency P        The first write of a layer comes P cycles after its last
+                       read issue. The figures use P = 8, the largest value the
+                       pipeline may have.
+Write lanes            Two. A layer writes its kernel columns one per cycle, in
+                       its write order, on the lane that becomes free first. If
+                       both lanes are busy, the write phase starts later.
+Layer slots            Three, for the old record and signs of a layer. A layer
+                       holds a slot from its first read to its last write, and
+                       its first read waits for a free slot.
+=====================  ========================================================
+
+For example, with P = 8 a layer whose last read issues in cycle t writes its
+first column in cycle t + 8, and the next layer can read that column in cycle
+t + 8 at the earliest. A write phase never waited for a lane in any case
+below, so two lanes are enough.
+
+Layer order
+-----------
+
+The four core rows come first. No core row that holds both punctured columns
+(0 and 1) runs before a row that has updated one of them, so the order starts
+with BG1 row 1, or with BG2 row 1 or 3. The extension rows follow in the order
+that the search found. The first extension row is always row 4, so the
+high-rate case (core rows and row 4) uses the same orders.
+
+======  ======================================================================
+Graph   Rows in layer order
+======  ======================================================================
+BG1     1 2 0 3, 4 8 19 6 5 9 10 14 16 22 23 42 35 40 39 38 37 26 31 17 45 12
+        13 29 44 27 36 33 30 25 28 41 32 43 24 18 20 7 21 34 11 15
+BG2     3 1 0 2, 4 26 15 28 27 7 29 16 25 24 23 20 11 17 13 33 14 30 19 6 22 5
+        40 10 21 35 36 31 32 12 18 38 34 9 39 41 8 37
+======  ======================================================================
+
+Inactive extension rows are dropped from the order, and the remaining rows
+keep their relative order.
+
+Each row has one read order and one write order, used whatever rows are
+active. The extension column is read first. A column that the nearest
+preceding layer still holds pending is read last, in that layer's write
+order. A row writes first the columns that the nearest following layer reads.
+"Nearest" is taken over three sequences: every row active, the core rows with
+row 4, and the core rows alone.
+
+Cycles per iteration
+--------------------
+
+A cycle count per iteration is the distance between the first issues of two
+back-to-back iterations. "Single" is the length of one iteration from its first
+read to its last write on an empty pipeline, so it includes the drain.
+
+==============================  ===========  ======  ======  ======  ======  ========
+Case                            Circulants   P = 5   P = 6   P = 7   P = 8   Single,
+                                                                             P = 8
+==============================  ===========  ======  ======  ======  ======  ========
+BG1, every row active           316          326     327     336     350     363
+BG1, every row, 4 layer slots   316          322     324     330     339     352
+BG1, core rows and row 4        79           82      83      84      86      103
+BG1, core rows alone            76           76      76      76      78      103
+BG2, every row active           197          204     215     230     247     256
+BG2, core rows alone            36           37      41      45      49      61
+==============================  ===========  ======  ======  ======  ======  ========
+
+The requirement for BG1 with every extension row active is 1.1 times 316 plus
+8, that is 355.6 cycles, and the generator fails when the order misses it at
+P = 8. The high-rate case is checked against 79 plus 12 cycles. BG2 has no
+stated target, and it misses the same formula (224.7 cycles) for P of 7 and
+above, because its rows are short and share many columns.
+
+Dual issue
+----------
+
+The package function ``dual_pairs(bg2)`` returns a bit per layer position
+that is set when the extension layer at that position and the next one share
+no column. Pairs are taken greedily along the layer order, and a position
+belongs to at most one pair. ``rows_disjoint`` and ``disjoint_rows`` give the
+same test for any two rows. All three are constant functions evaluated at
+elaboration.
+
+Package tables
+--------------
+
+Graph index 0 is BG1 and 1 is BG2. Unused slots and rows hold 0.
+
+=====================  =========================  ================================================
+Table                  Index                      Content
+=====================  =========================  ================================================
+LIFT_ZC, LIFT_ILS,     [lifting size]             The 51 lifting sizes in ascending order, with the
+LIFT_EXP                                          set index and the exponent of Zc = a 2^j
+ROW_DEG                [graph][row]               Circulants in the row
+ROW_KERNEL_DEG         [graph][row]               Kernel circulants, which is also the number of
+                                                  writes
+ROW_COL                [graph][row][slot]         Column, kernel columns ascending and the
+                                                  extension column last
+ROW_SHIFT              [graph][set][row][slot]    V of the circulant, before reduction modulo Zc
+LAYER_ROW              [graph][position]          Row at a layer position
+READ_SLOT              [graph][row][k]            Slot of the k-th read
+WRITE_SLOT             [graph][row][k]            Slot of the k-th write
+=====================  =========================  ================================================
+
+Regenerating
+------------
+
+Run ``python3 rtl/gen/gen_tables.py`` to search again and rewrite both table
+files, which takes under a minute. The search is seeded, so it gives the same
+result every time. ``--emit`` rewrites the files from the committed layer order
+without a search, and ``--check`` only checks the committed files. Each run
+parses the package back, compares every entry of both graphs for all eight
+sets with py3gpp, and runs the schedule model. ``python3 -m pytest rtl/gen``
+runs the same checks.

@@ -1,0 +1,567 @@
+// APP array and layer pipeline
+
+module ym_app
+  import ym_pkg::*;
+  import ym_bg_pkg::*;
+#(
+  parameter int unsigned Z_MAX = 384,
+  parameter int unsigned NUM_SLOTS = 3,
+  parameter int unsigned QUEUE_W = 3
+) (
+  input  logic i_clk,
+  input  logic i_rst_n,
+  input  logic i_srst_clear,
+
+  // Block parameters
+  input  ym_cb_ctx_t i_blk_ctx [2],
+  input  logic i_blk_side [2],
+
+  // Issue stage
+  input  logic i_iss_valid,
+  input  logic i_iss_fire,
+  output logic o_iss_stall,
+  input  logic [COL_W-1:0] i_iss_col,
+  input  logic i_iss_ext,
+  input  logic [ZC_W-1:0] i_iss_shift,
+  input  logic [SLOT_W-1:0] i_iss_slot,
+  input  logic [ROW_W-1:0] i_iss_row,
+  input  logic [DEG_W-1:0] i_iss_kdeg,
+  input  logic i_iss_first,
+  input  logic i_iss_last,
+  input  logic i_iss_tag,
+  input  logic i_iss_blk_first,
+  input  logic i_iss_iter_first,
+  input  logic [ITER_CNT_W-1:0] i_iss_iter,
+
+  // Slot of the issuing layer, to the CNU
+  output logic [$clog2(NUM_SLOTS)-1:0] o_rd_slot,
+  output logic [Z_MAX*APP_W-1:0] o_rd_data,
+
+  // Channel-buffer read ports
+  output logic o_ch_rd0_en,
+  output logic o_ch_rd0_side,
+  output logic [COL_W-1:0] o_ch_rd0_col,
+  input  logic [Z_MAX*CH_W-1:0] i_ch_rd0_data,
+  output logic o_ch_rd1_en,
+  output logic o_ch_rd1_side,
+  output logic [COL_W-1:0] o_ch_rd1_col,
+  input  logic [Z_MAX*CH_W-1:0] i_ch_rd1_data,
+
+  // Write lanes to and from the CNU
+  output logic [1:0] o_ln_valid,
+  output logic [1:0] o_ln_first,
+  output logic [1:0] o_ln_last,
+  output logic [SLOT_W-1:0] o_ln_pos [2],
+  output logic [$clog2(NUM_SLOTS)-1:0] o_ln_slot [2],
+  output logic [Z_MAX*APP_W-1:0] o_ln_data [2],
+  input  logic [1:0] i_ln_valid,
+  input  logic [Z_MAX*APP_W-1:0] i_ln_app [2],
+  input  logic [Z_MAX-1:0] i_ln_hd [2],
+  input  logic [1:0] i_ln_change,
+  input  logic [1:0] i_ln_parity_fail,
+
+  // Layer queue of the termination unit
+  input  logic i_q_full,
+  input  logic [QUEUE_W-1:0] i_q_wptr,
+
+  // Hard decisions in natural order and layer completion
+  output logic [1:0] o_hd_valid,
+  output logic [COL_W-1:0] o_hd_col [2],
+  output logic [Z_MAX-1:0] o_hd_data [2],
+  output logic [1:0] o_hd_tag,
+  output logic [ITER_CNT_W-1:0] o_hd_iter [2],
+  output logic [1:0] o_layer_done,
+  output logic [QUEUE_W-1:0] o_layer_qidx [2],
+  output logic [1:0] o_layer_fail,
+
+  output logic o_busy,
+  output logic o_stall
+);
+
+  localparam int unsigned SLOT_AW = $clog2(NUM_SLOTS);
+  localparam int unsigned KCOL_W = $clog2(KERNEL_COLS);
+
+  logic rst;
+
+  assign rst = !i_rst_n || i_srst_clear;
+
+  // APP columns, rotations and pending bits
+  logic [Z_MAX*APP_W-1:0] app_r [KERNEL_COLS];
+  logic [ZC_W-1:0] rot_r [KERNEL_COLS];
+  logic [KERNEL_COLS-1:0] pending_r;
+  logic [KERNEL_COLS-1:0] touched_r;
+  logic [KERNEL_COLS-1:0] written_r [2];
+
+  // Final write stage of each lane
+  logic [1:0] wr_valid;
+  logic [1:0] lane_last;
+  logic [1:0] lane_parity;
+  logic [$clog2(NUM_SLOTS)-1:0] lane_slot [2];
+  logic [KCOL_W-1:0] wr_col [2];
+  logic [ZC_W-1:0] wr_shift [2];
+
+  // Issue checks
+  logic [KCOL_W-1:0] iss_kcol;
+  logic [1:0] iss_bypass;
+  logic iss_hazard;
+  logic iss_first_touch;
+  logic iss_from_ch;
+  logic [NUM_SLOTS-1:0] slot_free_r;
+  logic [SLOT_AW-1:0] slot_alloc;
+  logic slot_any;
+  logic [SLOT_AW-1:0] cur_slot_r;
+  logic [ZC_W-1:0] iss_zc;
+  logic [ZC_W-1:0] iss_rot;
+  logic [ZC_W-1:0] iss_delta;
+  logic [Z_MAX*APP_W-1:0] iss_app;
+
+  assign iss_kcol = i_iss_col[KCOL_W-1:0];
+  assign iss_zc = i_blk_ctx[i_iss_tag].zc;
+
+  for (genvar n = 0; n < 2; n++) begin : g_bypass
+    assign iss_bypass[n] = wr_valid[n] && (wr_col[n] == iss_kcol);
+  end
+
+  assign iss_hazard = !i_iss_ext && pending_r[iss_kcol] && !(|iss_bypass);
+  assign iss_first_touch = !i_iss_ext && (i_iss_blk_first || !touched_r[iss_kcol]);
+  assign iss_from_ch = i_iss_ext || iss_first_touch;
+
+  // Pick the lowest free slot
+  always_comb begin
+    slot_alloc = '0;
+    slot_any = 1'b0;
+    for (int s = int'(NUM_SLOTS) - 1; s >= 0; s--) begin
+      if (slot_free_r[s]) begin
+        slot_alloc = SLOT_AW'(s);
+        slot_any = 1'b1;
+      end
+    end
+  end
+
+  assign o_iss_stall = iss_hazard || (i_iss_first && (!slot_any || i_q_full));
+  assign o_stall = i_iss_valid && o_iss_stall;
+  assign o_rd_slot = i_iss_first ? slot_alloc : cur_slot_r;
+
+  // Rotation of the stored copy, seen through a same-cycle write
+  always_comb begin
+    iss_rot = rot_r[iss_kcol];
+    iss_app = app_r[iss_kcol];
+    for (int n = 0; n < 2; n++) begin
+      if (iss_bypass[n]) begin
+        iss_rot = wr_shift[n];
+        iss_app = i_ln_app[n];
+      end
+    end
+    if (iss_from_ch) begin
+      iss_delta = i_iss_shift;
+    end else if (i_iss_shift >= iss_rot) begin
+      iss_delta = i_iss_shift - iss_rot;
+    end else begin
+      iss_delta = i_iss_shift + iss_zc - iss_rot;
+    end
+  end
+
+  // Channel-buffer reads on first touch and for extension columns
+  assign o_ch_rd0_en = i_iss_fire && iss_first_touch && (i_iss_col >= COL_W'(2));
+  assign o_ch_rd0_side = i_blk_side[i_iss_tag];
+  assign o_ch_rd0_col = i_iss_col - COL_W'(2);
+  assign o_ch_rd1_en = i_iss_fire && i_iss_ext;
+  assign o_ch_rd1_side = i_blk_side[i_iss_tag];
+  assign o_ch_rd1_col = i_iss_col - COL_W'(2);
+
+  // Read stage one cycle after issue
+  logic rd1_valid_r;
+  logic rd1_from_ch_r;
+  logic rd1_ext_r;
+  logic rd1_zero_r;
+  logic rd1_load_r;
+  logic [KCOL_W-1:0] rd1_col_r;
+  logic [ZC_W-1:0] rd1_delta_r;
+  logic rd1_tag_r;
+  logic [Z_MAX*APP_W-1:0] rd1_app_r;
+  logic [Z_MAX*APP_W-1:0] rd1_data;
+
+  always_ff @(posedge i_clk) begin
+    if (rst) begin
+      rd1_valid_r <= 1'b0;
+      rd1_load_r <= 1'b0;
+    end else begin
+      rd1_valid_r <= i_iss_fire;
+      rd1_load_r <= i_iss_fire && iss_first_touch;
+    end
+    rd1_from_ch_r <= iss_from_ch;
+    rd1_ext_r <= i_iss_ext;
+    rd1_zero_r <= (i_iss_col < COL_W'(2));
+    rd1_col_r <= iss_kcol;
+    rd1_delta_r <= iss_delta;
+    rd1_tag_r <= i_iss_tag;
+    rd1_app_r <= iss_app;
+  end
+
+  always_comb begin
+    for (int l = 0; l < int'(Z_MAX); l++) begin
+      logic signed [CH_W-1:0] ch;
+      ch = rd1_ext_r ? i_ch_rd1_data[l*CH_W+:CH_W] : i_ch_rd0_data[l*CH_W+:CH_W];
+      if (!rd1_from_ch_r) rd1_data[l*APP_W+:APP_W] = rd1_app_r[l*APP_W+:APP_W];
+      else if (rd1_zero_r) rd1_data[l*APP_W+:APP_W] = '0;
+      else rd1_data[l*APP_W+:APP_W] = APP_W'(ch);
+    end
+  end
+
+  // Rotate read data into the row frame
+  /* verilator lint_off PINCONNECTEMPTY */  // The pipeline carries its own valid bits beside the data
+  ym_shift #(
+    .Z_MAX(Z_MAX),
+    .WIDTH(APP_W)
+  ) u_rd_shift (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(rd1_valid_r),
+    .i_data(rd1_data),
+    .i_zc(i_blk_ctx[rd1_tag_r].zc),
+    .i_shift(rd1_delta_r),
+    .o_valid(),
+    .o_data(o_rd_data)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Slot bookkeeping for the write phase
+  logic [KCOL_W-1:0] slot_col_r [NUM_SLOTS][MAX_DEG];
+  logic [ZC_W-1:0] slot_delta_r [NUM_SLOTS][MAX_DEG];
+  logic [ZC_W-1:0] slot_shift_r [NUM_SLOTS][MAX_DEG];
+  logic [ROW_W-1:0] slot_row_r [NUM_SLOTS];
+  logic [DEG_W-1:0] slot_kdeg_r [NUM_SLOTS];
+  logic [NUM_SLOTS-1:0] slot_tag_r;
+  logic [ITER_CNT_W-1:0] slot_iter_r [NUM_SLOTS];
+  logic [QUEUE_W-1:0] slot_qidx_r [NUM_SLOTS];
+  logic [NUM_SLOTS-1:0] slot_release;
+
+  always_ff @(posedge i_clk) begin
+    if (i_iss_fire) begin
+      if (i_iss_first) begin
+        cur_slot_r <= slot_alloc;
+        slot_row_r[slot_alloc] <= i_iss_row;
+        slot_kdeg_r[slot_alloc] <= i_iss_kdeg;
+        slot_tag_r[slot_alloc] <= i_iss_tag;
+        slot_iter_r[slot_alloc] <= i_iss_iter;
+        slot_qidx_r[slot_alloc] <= i_q_wptr;
+      end
+      if (!i_iss_ext) begin
+        slot_col_r[o_rd_slot][i_iss_slot] <= iss_kcol;
+        slot_delta_r[o_rd_slot][i_iss_slot] <= iss_delta;
+        slot_shift_r[o_rd_slot][i_iss_slot] <= i_iss_shift;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rst) begin
+      slot_free_r <= '1;
+    end else begin
+      for (int s = 0; s < int'(NUM_SLOTS); s++) begin
+        if (i_iss_fire && i_iss_first && (slot_alloc == SLOT_AW'(s))) slot_free_r[s] <= 1'b0;
+        else if (slot_release[s]) slot_free_r[s] <= 1'b1;
+      end
+    end
+  end
+
+  // Layers whose reads are complete wait here for a write lane
+  logic ready_valid_r [NUM_SLOTS];
+  logic [SLOT_AW-1:0] ready_slot_r [NUM_SLOTS];
+  logic [1:0] lane_pop;
+  logic [1:0] lane_free_next;
+
+  always_ff @(posedge i_clk) begin
+    logic [SLOT_AW-1:0] slot_q [NUM_SLOTS];
+    logic valid_q [NUM_SLOTS];
+    int count;
+    if (rst) begin
+      for (int i = 0; i < int'(NUM_SLOTS); i++) ready_valid_r[i] <= 1'b0;
+    end else begin
+      count = 0;
+      for (int i = 0; i < int'(NUM_SLOTS); i++) begin
+        valid_q[i] = 1'b0;
+        slot_q[i] = '0;
+      end
+      for (int i = 0; i < int'(NUM_SLOTS); i++) begin
+        if (ready_valid_r[i] && !((i == 0) && (|lane_pop))) begin
+          valid_q[count] = 1'b1;
+          slot_q[count] = ready_slot_r[i];
+          count++;
+        end
+      end
+      if (i_iss_fire && i_iss_last && (count < int'(NUM_SLOTS))) begin
+        valid_q[count] = 1'b1;
+        slot_q[count] = o_rd_slot;
+      end
+      for (int i = 0; i < int'(NUM_SLOTS); i++) begin
+        ready_valid_r[i] <= valid_q[i];
+        ready_slot_r[i] <= slot_q[i];
+      end
+    end
+  end
+
+  // Write lanes
+  logic [1:0] seq_valid_r;
+  logic [SLOT_AW-1:0] seq_slot_r [2];
+  logic [DEG_W-1:0] seq_k_r [2];
+
+  for (genvar n = 0; n < 2; n++) begin : g_free
+    assign lane_free_next[n] = !seq_valid_r[n] ||
+                               (seq_k_r[n] == slot_kdeg_r[seq_slot_r[n]] - 1'b1);
+  end
+
+  assign lane_pop[0] = ready_valid_r[0] && lane_free_next[0];
+  assign lane_pop[1] = ready_valid_r[0] && lane_free_next[1] && !lane_free_next[0];
+
+  for (genvar n = 0; n < 2; n++) begin : g_lane
+    logic [SLOT_W-1:0] w_pos;
+    logic [KCOL_W-1:0] w_col;
+    logic w_last;
+    logic w_tag;
+
+    // Stage meta from the second read to the write
+    logic [5:1] m_valid_r;
+    logic [5:1] m_first_r;
+    logic [5:1] m_last_r;
+    logic [5:1] m_tag_r;
+    logic [KCOL_W-1:0] m_col_r [6];
+    logic [ZC_W-1:0] m_shift_r [6];
+    logic [SLOT_AW-1:0] m_slot_r [6];
+    logic [SLOT_W-1:0] m_pos_r [6];
+    logic [ITER_CNT_W-1:0] m_iter_r [6];
+    logic [QUEUE_W-1:0] m_qidx_r [6];
+    logic [ZC_W-1:0] m_delta_r;
+    logic [Z_MAX*APP_W-1:0] ln1_data_r;
+
+    logic fail_r;
+    logic fail_nxt;
+    logic [ZC_W-1:0] hd_shift;
+    logic [2:1] h_valid_r;
+    logic [2:1] h_last_r;
+    logic [2:1] h_fail_r;
+    logic [2:1] h_tag_r;
+    logic [KCOL_W-1:0] h_col_r [3];
+    logic [ITER_CNT_W-1:0] h_iter_r [3];
+    logic [QUEUE_W-1:0] h_qidx_r [3];
+
+    // Step through the layer's kernel columns in write order
+    always_ff @(posedge i_clk) begin
+      if (rst) begin
+        seq_valid_r[n] <= 1'b0;
+        seq_k_r[n] <= '0;
+      end else if (lane_pop[n]) begin
+        seq_valid_r[n] <= 1'b1;
+        seq_slot_r[n] <= ready_slot_r[0];
+        seq_k_r[n] <= '0;
+      end else if (lane_free_next[n]) begin
+        seq_valid_r[n] <= 1'b0;
+      end else begin
+        seq_k_r[n] <= seq_k_r[n] + 1'b1;
+      end
+    end
+
+    assign w_tag = slot_tag_r[seq_slot_r[n]];
+    assign w_pos = WRITE_SLOT[i_blk_ctx[w_tag].bg2][slot_row_r[seq_slot_r[n]]][seq_k_r[n]];
+    assign w_col = slot_col_r[seq_slot_r[n]][w_pos];
+    assign w_last = (seq_k_r[n] == slot_kdeg_r[seq_slot_r[n]] - 1'b1);
+
+    // Second read of the column
+    always_ff @(posedge i_clk) begin
+      if (rst) begin
+        m_valid_r <= '0;
+      end else begin
+        m_valid_r <= {m_valid_r[4:1], seq_valid_r[n]};
+      end
+      m_first_r <= {m_first_r[4:1], seq_k_r[n] == '0};
+      m_last_r <= {m_last_r[4:1], w_last};
+      m_tag_r <= {m_tag_r[4:1], w_tag};
+      m_col_r[1] <= w_col;
+      m_shift_r[1] <= slot_shift_r[seq_slot_r[n]][w_pos];
+      m_slot_r[1] <= seq_slot_r[n];
+      m_pos_r[1] <= w_pos;
+      m_iter_r[1] <= slot_iter_r[seq_slot_r[n]];
+      m_qidx_r[1] <= slot_qidx_r[seq_slot_r[n]];
+      for (int i = 2; i <= 5; i++) begin
+        m_col_r[i] <= m_col_r[i-1];
+        m_shift_r[i] <= m_shift_r[i-1];
+        m_slot_r[i] <= m_slot_r[i-1];
+        m_pos_r[i] <= m_pos_r[i-1];
+        m_iter_r[i] <= m_iter_r[i-1];
+        m_qidx_r[i] <= m_qidx_r[i-1];
+      end
+      m_delta_r <= slot_delta_r[seq_slot_r[n]][w_pos];
+      ln1_data_r <= app_r[w_col];
+    end
+
+    /* verilator lint_off PINCONNECTEMPTY */  // The lane carries its own valid bits
+    ym_shift #(
+      .Z_MAX(Z_MAX),
+      .WIDTH(APP_W)
+    ) u_wr_shift (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(m_valid_r[1]),
+      .i_data(ln1_data_r),
+      .i_zc(i_blk_ctx[m_tag_r[1]].zc),
+      .i_shift(m_delta_r),
+      .o_valid(),
+      .o_data(o_ln_data[n])
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+
+    assign o_ln_valid[n] = m_valid_r[3];
+    assign o_ln_first[n] = m_first_r[3];
+    assign o_ln_last[n] = m_last_r[3];
+    assign o_ln_pos[n] = m_pos_r[3];
+    assign o_ln_slot[n] = m_slot_r[3];
+
+    // Write back five cycles after the second read
+    assign wr_valid[n] = i_ln_valid[n];
+    assign wr_col[n] = m_col_r[5];
+    assign wr_shift[n] = m_shift_r[5];
+
+    assign fail_nxt = (m_first_r[5] ? 1'b0 : fail_r) | i_ln_parity_fail[n] |
+                      (i_ln_change[n] && written_r[m_iter_r[5][0]][m_col_r[5]]);
+
+    always_ff @(posedge i_clk) begin
+      if (wr_valid[n]) fail_r <= fail_nxt;
+    end
+
+    assign lane_last[n] = m_last_r[5];
+    assign lane_slot[n] = m_slot_r[5];
+    assign lane_parity[n] = m_iter_r[5][0];
+
+    // Undo the row rotation of the hard decisions
+    assign hd_shift = (m_shift_r[5] == '0) ? '0 : i_blk_ctx[m_tag_r[5]].zc - m_shift_r[5];
+
+    /* verilator lint_off PINCONNECTEMPTY */  // The lane carries its own valid bits
+    ym_shift #(
+      .Z_MAX(Z_MAX),
+      .WIDTH(1)
+    ) u_hd_shift (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(wr_valid[n]),
+      .i_data(i_ln_hd[n]),
+      .i_zc(i_blk_ctx[m_tag_r[5]].zc),
+      .i_shift(hd_shift),
+      .o_valid(),
+      .o_data(o_hd_data[n])
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+
+    always_ff @(posedge i_clk) begin
+      if (rst) begin
+        h_valid_r <= '0;
+      end else begin
+        h_valid_r <= {h_valid_r[1], wr_valid[n]};
+      end
+      h_last_r <= {h_last_r[1], m_last_r[5]};
+      h_fail_r <= {h_fail_r[1], fail_nxt};
+      h_tag_r <= {h_tag_r[1], m_tag_r[5]};
+      h_col_r[1] <= m_col_r[5];
+      h_col_r[2] <= h_col_r[1];
+      h_iter_r[1] <= m_iter_r[5];
+      h_iter_r[2] <= h_iter_r[1];
+      h_qidx_r[1] <= m_qidx_r[5];
+      h_qidx_r[2] <= h_qidx_r[1];
+    end
+
+    assign o_hd_valid[n] = h_valid_r[2];
+    assign o_hd_col[n] = COL_W'(h_col_r[2]);
+    assign o_hd_tag[n] = h_tag_r[2];
+    assign o_hd_iter[n] = h_iter_r[2];
+    assign o_layer_done[n] = h_valid_r[2] && h_last_r[2];
+    assign o_layer_qidx[n] = h_qidx_r[2];
+    assign o_layer_fail[n] = h_fail_r[2];
+  end
+
+  // Free a slot after its last write
+  always_comb begin
+    for (int s = 0; s < int'(NUM_SLOTS); s++) begin
+      slot_release[s] = 1'b0;
+      for (int n = 0; n < 2; n++) begin
+        if (wr_valid[n] && lane_last[n] && (lane_slot[n] == SLOT_AW'(s))) begin
+          slot_release[s] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Update the APP array, rotations and pending bits
+  always_ff @(posedge i_clk) begin
+    for (int n = 0; n < 2; n++) begin
+      if (wr_valid[n]) begin
+        app_r[wr_col[n]] <= i_ln_app[n];
+        rot_r[wr_col[n]] <= wr_shift[n];
+      end
+    end
+    if (rd1_load_r) begin
+      for (int l = 0; l < int'(Z_MAX); l++) begin
+        app_r[rd1_col_r][l*APP_W+:APP_W] <= rd1_data[l*APP_W+:APP_W];
+      end
+      rot_r[rd1_col_r] <= '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rst) begin
+      pending_r <= '0;
+      touched_r <= '0;
+      written_r[0] <= '0;
+      written_r[1] <= '0;
+    end else begin
+      logic [KERNEL_COLS-1:0] pending;
+      logic [KERNEL_COLS-1:0] written [2];
+      pending = pending_r;
+      written = written_r;
+      for (int n = 0; n < 2; n++) begin
+        if (wr_valid[n]) begin
+          pending[wr_col[n]] = 1'b0;
+          written[lane_parity[n]][wr_col[n]] = 1'b1;
+        end
+      end
+      if (i_iss_fire && i_iss_first && i_iss_iter_first) written[i_iss_iter[0]] = '0;
+      if (i_iss_fire && !i_iss_ext) begin
+        pending[iss_kcol] = 1'b1;
+        touched_r <= (i_iss_blk_first ? '0 : touched_r) | (KERNEL_COLS'(1) << iss_kcol);
+      end else if (i_iss_fire && i_iss_blk_first) begin
+        touched_r <= '0;
+      end
+      pending_r <= pending;
+      written_r <= written;
+    end
+  end
+
+  assign o_busy = (|pending_r) || (|seq_valid_r) || rd1_valid_r || ready_valid_r[0] ||
+                  (|g_lane[0].m_valid_r) || (|g_lane[1].m_valid_r) ||
+                  (|g_lane[0].h_valid_r) || (|g_lane[1].h_valid_r);
+
+`ifndef SYNTHESIS
+  // No kernel column is read while a write to it is pending, unless bypassed
+  a_no_raw_hazard: assert property (@(posedge i_clk) disable iff (rst)
+    i_iss_fire && !i_iss_ext |-> !pending_r[iss_kcol] || (|iss_bypass));
+  // Two lanes never write one column in a cycle, nor a lane and the load port
+  a_lane_distinct: assert property (@(posedge i_clk) disable iff (rst)
+    wr_valid[0] && wr_valid[1] |-> (wr_col[0] != wr_col[1]));
+  a_load_distinct: assert property (@(posedge i_clk) disable iff (rst)
+    rd1_load_r |-> !(wr_valid[0] && (wr_col[0] == rd1_col_r)) &&
+                   !(wr_valid[1] && (wr_col[1] == rd1_col_r)));
+  // Every write clears a pending column, so each pending column is written exactly once
+  a_write_pending: assert property (@(posedge i_clk) disable iff (rst)
+    wr_valid[0] |-> pending_r[wr_col[0]]);
+  a_write_pending1: assert property (@(posedge i_clk) disable iff (rst)
+    wr_valid[1] |-> pending_r[wr_col[1]]);
+  // A lane takes a layer only when it is free
+  a_lane_pop: assert property (@(posedge i_clk) disable iff (rst)
+    !(lane_pop[0] && lane_pop[1]));
+  // The ready queue never overflows
+  a_ready_room: assert property (@(posedge i_clk) disable iff (rst)
+    i_iss_fire && i_iss_last |-> !ready_valid_r[NUM_SLOTS-1] || (|lane_pop));
+  // The stall only depends on issue fields
+  a_issue_hold: assert property (@(posedge i_clk) disable iff (rst)
+    i_iss_valid && o_iss_stall |=> i_iss_valid);
+`endif
+
+endmodule

@@ -1,0 +1,444 @@
+// Check-node unit with compressed message stores
+
+module ym_cnu
+  import ym_pkg::*;
+  import ym_bg_pkg::*;
+#(
+  parameter int unsigned Z_MAX = 384,
+  parameter int unsigned NUM_SLOTS = 3,
+  parameter int unsigned SIGN_DEPTH = 274
+) (
+  input  logic i_clk,
+  input  logic i_rst_n,
+  input  logic i_srst_clear,
+
+  // Block parameters
+  input  ym_cb_ctx_t i_blk_ctx [2],
+  input  logic i_blk_start,
+
+  // Issue stage
+  input  logic i_rd_fire,
+  input  logic i_rd_first,
+  input  logic i_rd_last,
+  input  logic i_rd_ext,
+  input  logic [ROW_W-1:0] i_rd_row,
+  input  logic [SLOT_W-1:0] i_rd_pos,
+  input  logic [$clog2(SIGN_DEPTH)-1:0] i_rd_sign_addr,
+  input  logic i_rd_tag,
+  input  logic [$clog2(NUM_SLOTS)-1:0] i_rd_slot,
+
+  // Rotated read data, three cycles after issue
+  input  logic [Z_MAX*APP_W-1:0] i_rd_data,
+
+  // Write lanes, rotated APP data
+  input  logic [1:0] i_ln_valid,
+  input  logic [1:0] i_ln_first,
+  input  logic [1:0] i_ln_last,
+  input  logic [SLOT_W-1:0] i_ln_pos [2],
+  input  logic [$clog2(NUM_SLOTS)-1:0] i_ln_slot [2],
+  input  logic [Z_MAX*APP_W-1:0] i_ln_data [2],
+
+  // Write lanes, two cycles later
+  output logic [1:0] o_ln_valid,
+  output logic [Z_MAX*APP_W-1:0] o_ln_app [2],
+  output logic [Z_MAX-1:0] o_ln_hd [2],
+  output logic [1:0] o_ln_change,
+  output logic [1:0] o_ln_parity_fail
+);
+
+  localparam int unsigned SLOT_AW = $clog2(NUM_SLOTS);
+  localparam int unsigned SIGN_AW = $clog2(SIGN_DEPTH);
+  localparam int unsigned MAG_W = LLR_W - 1;
+  localparam int unsigned REC_W = 2 * C2V_W + SLOT_W;
+
+  typedef struct packed {
+    logic [C2V_W-1:0] min1;
+    logic [C2V_W-1:0] min2;
+    logic [SLOT_W-1:0] idx;
+  } rec_t;
+
+  typedef struct packed {
+    logic [MAG_W-1:0] min1;
+    logic [MAG_W-1:0] min2;
+    logic [SLOT_W-1:0] idx;
+    logic sign;
+  } acc_t;
+
+  logic rst;
+
+  assign rst = !i_rst_n || i_srst_clear;
+
+  // Lane arithmetic
+  function automatic logic signed [APP_W-1:0] sat_add(input logic signed [APP_W:0] a,
+                                                       input logic signed [APP_W:0] b);
+    logic signed [APP_W+1:0] sum;
+    sum = (APP_W + 2)'(a) + (APP_W + 2)'(b);
+    if (sum > (APP_W + 2)'(LLR_MAX)) return APP_W'(LLR_MAX);
+    if (sum < -(APP_W + 2)'(LLR_MAX)) return APP_W'(-LLR_MAX);
+    return sum[APP_W-1:0];
+  endfunction
+
+  function automatic logic signed [APP_W:0] c2v_value(input rec_t rec, input logic sign,
+                                                      input logic [SLOT_W-1:0] pos);
+    logic [C2V_W-1:0] mag;
+    mag = (rec.idx == pos) ? rec.min2 : rec.min1;
+    return sign ? -(APP_W + 1)'(mag) : (APP_W + 1)'(mag);
+  endfunction
+
+  function automatic logic [C2V_W-1:0] scale(input logic [MAG_W-1:0] mag, input logic offset_ms,
+                                             input logic [3:0] beta);
+    logic [MAG_W+1:0] value;
+    if (offset_ms) begin
+      value = (mag > MAG_W'(beta)) ? (MAG_W + 2)'(mag - MAG_W'(beta)) : '0;
+    end else begin
+      value = ((MAG_W + 2)'(mag) + ((MAG_W + 2)'(mag) << 1)) >> 2;
+    end
+    return (value > (MAG_W + 2)'(C2V_MAX)) ? C2V_W'(C2V_MAX) : value[C2V_W-1:0];
+  endfunction
+
+  function automatic logic [MAG_W-1:0] magnitude(input logic signed [APP_W-1:0] value);
+    return value[APP_W-1] ? MAG_W'(-value) : MAG_W'(value);
+  endfunction
+
+  // Lane masks per block
+  logic [Z_MAX-1:0] zc_mask [2];
+
+  for (genvar t = 0; t < 2; t++) begin : g_mask
+    for (genvar l = 0; l < int'(Z_MAX); l++) begin : g_lane
+      assign zc_mask[t][l] = (ZC_W'(l) < i_blk_ctx[t].zc);
+    end
+  end
+
+  // Record store and validity
+  logic [MAX_ROWS-1:0] rec_valid_r;
+  logic [MAX_ROWS-1:0] rec_tag_r;
+  logic rec_we;
+  logic [ROW_W-1:0] rec_waddr;
+  logic [Z_MAX*REC_W-1:0] rec_wdata;
+  logic [Z_MAX*REC_W-1:0] rec_rdata;
+
+  ym_ram_1r1w #(
+    .WIDTH(Z_MAX * REC_W),
+    .DEPTH(MAX_ROWS)
+  ) u_rec_store (
+    .i_clk(i_clk),
+    .i_we(rec_we),
+    .i_waddr(rec_waddr),
+    .i_wdata(rec_wdata),
+    .i_re(i_rd_fire && i_rd_first),
+    .i_raddr(i_rd_row),
+    .o_rdata(rec_rdata)
+  );
+
+  // Sign stores, one bank per write lane
+  logic [MAX_ROWS-1:0] sign_bank_r;
+  logic [1:0] sign_we;
+  logic [SIGN_AW-1:0] sign_waddr [2];
+  logic [Z_MAX-1:0] sign_wdata [2];
+  logic [Z_MAX-1:0] sign_rdata [2];
+  logic [ROW_W-1:0] sign_wrow [2];
+
+  for (genvar b = 0; b < 2; b++) begin : g_sign
+    ym_ram_1r1w #(
+      .WIDTH(Z_MAX),
+      .DEPTH(SIGN_DEPTH)
+    ) u_sign_store (
+      .i_clk(i_clk),
+      .i_we(sign_we[b]),
+      .i_waddr(sign_waddr[b]),
+      .i_wdata(sign_wdata[b]),
+      .i_re(i_rd_fire && !i_rd_ext),
+      .i_raddr(i_rd_sign_addr),
+      .o_rdata(sign_rdata[b])
+    );
+  end
+
+  // Read pipeline control
+  logic [3:0] rd_valid_r;
+  logic [3:0] rd_first_r;
+  logic [3:0] rd_last_r;
+  logic [2:0] rd_ext_r;
+  logic [SLOT_W-1:0] rd_pos_r [4];
+  logic [SLOT_AW-1:0] rd_slot_r [4];
+  logic [3:0] rd_tag_r;
+  logic rd_rec_ok_r;
+  logic rd_bank_r;
+
+  always_ff @(posedge i_clk) begin
+    if (rst) begin
+      rd_valid_r <= '0;
+    end else begin
+      rd_valid_r <= {rd_valid_r[2:0], i_rd_fire};
+    end
+    rd_first_r <= {rd_first_r[2:0], i_rd_first};
+    rd_last_r <= {rd_last_r[2:0], i_rd_last};
+    rd_ext_r <= {rd_ext_r[1:0], i_rd_ext};
+    rd_tag_r <= {rd_tag_r[2:0], i_rd_tag};
+    rd_pos_r[0] <= i_rd_pos;
+    rd_slot_r[0] <= i_rd_slot;
+    for (int i = 1; i < 4; i++) begin
+      rd_pos_r[i] <= rd_pos_r[i-1];
+      rd_slot_r[i] <= rd_slot_r[i-1];
+    end
+    rd_rec_ok_r <= rec_valid_r[i_rd_row] && (rec_tag_r[i_rd_row] == i_rd_tag);
+    rd_bank_r <= sign_bank_r[i_rd_row];
+  end
+
+  // Layer slots
+  rec_t slot_old_r [NUM_SLOTS][Z_MAX];
+  logic [Z_MAX-1:0] slot_sign_r [NUM_SLOTS][MAX_DEG];
+  rec_t slot_new_r [NUM_SLOTS][Z_MAX];
+  logic [Z_MAX-1:0] slot_sprod_r [NUM_SLOTS];
+  logic [Z_MAX*CH_W-1:0] slot_ext_r [NUM_SLOTS];
+  logic [SLOT_W-1:0] slot_ext_pos_r [NUM_SLOTS];
+  logic [NUM_SLOTS-1:0] slot_has_ext_r;
+  logic [Z_MAX-1:0] slot_ext_hd_r [NUM_SLOTS];
+  logic [SIGN_AW-1:0] slot_sign_base_r [NUM_SLOTS];
+  logic [ROW_W-1:0] slot_row_r [NUM_SLOTS];
+  logic [NUM_SLOTS-1:0] slot_tag_r;
+
+  // Capture the old record and the old signs one cycle after issue
+  always_ff @(posedge i_clk) begin
+    if (i_rd_fire && i_rd_first) begin
+      slot_sign_base_r[i_rd_slot] <= i_rd_sign_addr - SIGN_AW'(i_rd_pos);
+      slot_row_r[i_rd_slot] <= i_rd_row;
+      slot_tag_r[i_rd_slot] <= i_rd_tag;
+      slot_has_ext_r[i_rd_slot] <= 1'b0;
+    end
+    if (i_rd_fire && i_rd_ext) begin
+      slot_has_ext_r[i_rd_slot] <= 1'b1;
+      slot_ext_pos_r[i_rd_slot] <= i_rd_pos;
+    end
+    if (rd_valid_r[0] && rd_first_r[0]) begin
+      for (int l = 0; l < int'(Z_MAX); l++) begin
+        slot_old_r[rd_slot_r[0]][l] <= rd_rec_ok_r ? rec_t'(rec_rdata[l*REC_W+:REC_W]) : '0;
+      end
+    end
+    if (rd_valid_r[0] && !rd_ext_r[0]) begin
+      slot_sign_r[rd_slot_r[0]][rd_pos_r[0]] <= rd_bank_r ? sign_rdata[1] : sign_rdata[0];
+    end
+  end
+
+  // Form v2c three cycles after issue
+  logic [Z_MAX*APP_W-1:0] v2c_r;
+  logic signed [APP_W-1:0] rd_v2c [Z_MAX];
+
+  always_comb begin
+    for (int l = 0; l < int'(Z_MAX); l++) begin
+      logic signed [APP_W-1:0] value;
+      value = i_rd_data[l*APP_W+:APP_W];
+      if (rd_ext_r[2]) begin
+        rd_v2c[l] = value;
+      end else begin
+        rd_v2c[l] = sat_add((APP_W + 1)'(value),
+                            -c2v_value(slot_old_r[rd_slot_r[2]][l],
+                                       slot_sign_r[rd_slot_r[2]][rd_pos_r[2]][l], rd_pos_r[2]));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int l = 0; l < int'(Z_MAX); l++) v2c_r[l*APP_W+:APP_W] <= rd_v2c[l];
+    if (rd_valid_r[2] && rd_ext_r[2]) begin
+      for (int l = 0; l < int'(Z_MAX); l++) begin
+        slot_ext_r[rd_slot_r[2]][l*CH_W+:CH_W] <= rd_v2c[l][CH_W-1:0];
+      end
+    end
+  end
+
+  // Accumulate min1, min2, index and sign product
+  acc_t acc_r [Z_MAX];
+
+  always_ff @(posedge i_clk) begin
+    if (rd_valid_r[3]) begin
+      for (int l = 0; l < int'(Z_MAX); l++) begin
+        logic signed [APP_W-1:0] value;
+        logic [MAG_W-1:0] mag;
+        value = v2c_r[l*APP_W+:APP_W];
+        mag = magnitude(value);
+        if (rd_first_r[3]) begin
+          acc_r[l].min1 <= mag;
+          acc_r[l].min2 <= {MAG_W{1'b1}};
+          acc_r[l].idx <= rd_pos_r[3];
+          acc_r[l].sign <= value[APP_W-1];
+        end else begin
+          if (mag < acc_r[l].min1) begin
+            acc_r[l].min1 <= mag;
+            acc_r[l].min2 <= acc_r[l].min1;
+            acc_r[l].idx <= rd_pos_r[3];
+          end else if (mag < acc_r[l].min2) begin
+            acc_r[l].min2 <= mag;
+          end
+          acc_r[l].sign <= acc_r[l].sign ^ value[APP_W-1];
+        end
+      end
+    end
+  end
+
+  // Close the layer: scale, store the record and keep it in the slot
+  logic fin_valid_r;
+  logic [SLOT_AW-1:0] fin_slot_r;
+  logic fin_tag_r;
+  logic ext_valid_r;
+  logic [SLOT_AW-1:0] ext_slot_r;
+  rec_t fin_rec [Z_MAX];
+
+  always_ff @(posedge i_clk) begin
+    if (rst) begin
+      fin_valid_r <= 1'b0;
+      ext_valid_r <= 1'b0;
+    end else begin
+      fin_valid_r <= rd_valid_r[3] && rd_last_r[3];
+      ext_valid_r <= fin_valid_r;
+    end
+    fin_slot_r <= rd_slot_r[3];
+    fin_tag_r <= rd_tag_r[3];
+    ext_slot_r <= fin_slot_r;
+  end
+
+  always_comb begin
+    for (int l = 0; l < int'(Z_MAX); l++) begin
+      fin_rec[l].min1 = scale(acc_r[l].min1, i_blk_ctx[fin_tag_r].offset_ms,
+                              i_blk_ctx[fin_tag_r].ms_offset);
+      fin_rec[l].min2 = scale(acc_r[l].min2, i_blk_ctx[fin_tag_r].offset_ms,
+                              i_blk_ctx[fin_tag_r].ms_offset);
+      fin_rec[l].idx = acc_r[l].idx;
+    end
+  end
+
+  assign rec_we = fin_valid_r;
+  assign rec_waddr = slot_row_r[fin_slot_r];
+
+  always_comb begin
+    for (int l = 0; l < int'(Z_MAX); l++) rec_wdata[l*REC_W+:REC_W] = fin_rec[l];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fin_valid_r) begin
+      for (int l = 0; l < int'(Z_MAX); l++) begin
+        slot_new_r[fin_slot_r][l] <= fin_rec[l];
+        slot_sprod_r[fin_slot_r][l] <= acc_r[l].sign;
+      end
+    end
+  end
+
+  // Record validity per row and block
+  always_ff @(posedge i_clk) begin
+    if (rst) begin
+      rec_valid_r <= '0;
+      rec_tag_r <= '0;
+    end else begin
+      if (i_blk_start) rec_valid_r <= '0;
+      if (fin_valid_r) begin
+        rec_valid_r[slot_row_r[fin_slot_r]] <= 1'b1;
+        rec_tag_r[slot_row_r[fin_slot_r]] <= fin_tag_r;
+      end
+    end
+  end
+
+  // Hard decision of the extension column, one cycle after the record
+  always_ff @(posedge i_clk) begin
+    if (ext_valid_r) begin
+      for (int l = 0; l < int'(Z_MAX); l++) begin
+        logic signed [CH_W-1:0] ch;
+        logic signed [APP_W:0] c2v;
+        logic signed [APP_W+1:0] sum;
+        ch = slot_ext_r[ext_slot_r][l*CH_W+:CH_W];
+        c2v = c2v_value(slot_new_r[ext_slot_r][l], slot_sprod_r[ext_slot_r][l] ^ ch[CH_W-1],
+                        slot_ext_pos_r[ext_slot_r]);
+        sum = (APP_W + 2)'(ch) + (APP_W + 2)'(c2v);
+        slot_ext_hd_r[ext_slot_r][l] <= slot_has_ext_r[ext_slot_r] && sum[APP_W+1];
+      end
+    end
+  end
+
+  // Write lanes: recompute v2c, then the new APP value
+  for (genvar n = 0; n < 2; n++) begin : g_lane
+    logic ln4_valid_r;
+    logic ln4_first_r;
+    logic ln4_last_r;
+    logic [SLOT_W-1:0] ln4_pos_r;
+    logic [SLOT_AW-1:0] ln4_slot_r;
+    logic [Z_MAX*APP_W-1:0] ln4_v2c_r;
+    logic [Z_MAX-1:0] ln4_old_hd_r;
+    logic [Z_MAX-1:0] parity_r;
+    logic [Z_MAX-1:0] new_sign;
+    logic [Z_MAX-1:0] new_hd;
+    logic [Z_MAX-1:0] parity_nxt;
+    logic [Z_MAX*APP_W-1:0] new_app;
+    logic [Z_MAX-1:0] mask;
+
+    always_ff @(posedge i_clk) begin
+      if (rst) begin
+        ln4_valid_r <= 1'b0;
+      end else begin
+        ln4_valid_r <= i_ln_valid[n];
+      end
+      ln4_first_r <= i_ln_first[n];
+      ln4_last_r <= i_ln_last[n];
+      ln4_pos_r <= i_ln_pos[n];
+      ln4_slot_r <= i_ln_slot[n];
+      for (int l = 0; l < int'(Z_MAX); l++) begin
+        logic signed [APP_W-1:0] value;
+        value = i_ln_data[n][l*APP_W+:APP_W];
+        ln4_old_hd_r[l] <= value[APP_W-1];
+        ln4_v2c_r[l*APP_W+:APP_W] <= sat_add((APP_W + 1)'(value),
+            -c2v_value(slot_old_r[i_ln_slot[n]][l], slot_sign_r[i_ln_slot[n]][i_ln_pos[n]][l],
+                       i_ln_pos[n]));
+      end
+    end
+
+    assign mask = zc_mask[slot_tag_r[ln4_slot_r]];
+
+    always_comb begin
+      for (int l = 0; l < int'(Z_MAX); l++) begin
+        logic signed [APP_W-1:0] v2c;
+        logic signed [APP_W-1:0] value;
+        v2c = ln4_v2c_r[l*APP_W+:APP_W];
+        new_sign[l] = slot_sprod_r[ln4_slot_r][l] ^ v2c[APP_W-1];
+        value = sat_add((APP_W + 1)'(v2c),
+                        c2v_value(slot_new_r[ln4_slot_r][l], new_sign[l], ln4_pos_r));
+        new_app[l*APP_W+:APP_W] = value;
+        new_hd[l] = value[APP_W-1] && mask[l];
+      end
+      parity_nxt = (ln4_first_r ? '0 : parity_r) ^ new_hd;
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (rst) begin
+        o_ln_valid[n] <= 1'b0;
+        sign_we[n] <= 1'b0;
+      end else begin
+        o_ln_valid[n] <= ln4_valid_r;
+        sign_we[n] <= ln4_valid_r;
+      end
+      if (ln4_valid_r) parity_r <= parity_nxt;
+      o_ln_app[n] <= new_app;
+      o_ln_hd[n] <= new_hd;
+      o_ln_change[n] <= |((new_hd ^ ln4_old_hd_r) & mask);
+      o_ln_parity_fail[n] <= ln4_last_r && (|((parity_nxt ^ slot_ext_hd_r[ln4_slot_r]) & mask));
+      sign_waddr[n] <= slot_sign_base_r[ln4_slot_r] + SIGN_AW'(ln4_pos_r);
+      sign_wdata[n] <= new_sign;
+      sign_wrow[n] <= slot_row_r[ln4_slot_r];
+    end
+  end
+
+  // Remember which bank holds each row's signs
+  always_ff @(posedge i_clk) begin
+    if (rst) begin
+      sign_bank_r <= '0;
+    end else begin
+      for (int n = 0; n < 2; n++) begin
+        if (sign_we[n]) sign_bank_r[sign_wrow[n]] <= 1'(n);
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Both lanes never write signs of one row in the same cycle
+  a_sign_rows: assert property (@(posedge i_clk) disable iff (rst)
+    sign_we[0] && sign_we[1] |-> (sign_wrow[0] != sign_wrow[1]));
+`endif
+
+
+endmodule

@@ -1,0 +1,302 @@
+// Layered min-sum decoder core
+
+module ym_dec
+  import ym_pkg::*;
+  import ym_bg_pkg::*;
+#(
+  parameter int unsigned Z_MAX = 384,
+  /* verilator lint_off UNUSEDPARAM */  // Dual issue is not built yet, every build issues one circulant per cycle
+  parameter bit DUAL_ISSUE = 1'b1
+  /* verilator lint_on UNUSEDPARAM */
+) (
+  input  logic i_clk,
+  input  logic i_rst_n,
+  input  logic i_srst_clear,
+
+  // Block from the channel buffer
+  input  logic i_dec_blk_valid,
+  output logic o_dec_blk_ready,
+  input  ym_dec_blk_t i_dec_blk,
+
+  // Channel-buffer read ports
+  output logic o_ch_rd0_en,
+  output logic o_ch_rd0_side,
+  output logic [COL_W-1:0] o_ch_rd0_col,
+  input  logic [Z_MAX*CH_W-1:0] i_ch_rd0_data,
+  output logic o_ch_rd1_en,
+  output logic o_ch_rd1_side,
+  output logic [COL_W-1:0] o_ch_rd1_col,
+  input  logic [Z_MAX*CH_W-1:0] i_ch_rd1_data,
+  output logic o_dec_release,
+  output logic o_dec_release_side,
+
+  // Results
+  output logic o_dec_res_valid,
+  input  logic i_dec_res_ready,
+  output ym_cb_result_t o_dec_res,
+  output logic o_dec_col_valid,
+  input  logic i_dec_col_ready,
+  output logic [Z_MAX-1:0] o_dec_col_data,
+  output logic [4:0] o_dec_col_index,
+  output logic o_dec_col_last,
+
+  // Status and counters
+  output logic o_busy,
+  output logic o_iter_done,
+  output logic o_issue,
+  output logic o_stall
+);
+
+  localparam int unsigned NUM_SLOTS = 3;
+  localparam int unsigned QUEUE_W = 3;
+  localparam int unsigned SIGN_DEPTH = 274;
+  localparam int unsigned SIGN_AW = $clog2(SIGN_DEPTH);
+  localparam int unsigned SLOT_AW = $clog2(NUM_SLOTS);
+
+  // Block parameters by tag
+  ym_cb_ctx_t blk_ctx [2];
+  logic blk_side [2];
+  logic blk_start;
+  logic blk_start_tag;
+
+  // Issue stage
+  logic iss_valid;
+  logic iss_stall;
+  logic iss_fire;
+  logic [COL_W-1:0] iss_col;
+  logic iss_ext;
+  logic [ZC_W-1:0] iss_shift;
+  logic [SLOT_W-1:0] iss_slot;
+  logic [ROW_W-1:0] iss_row;
+  logic [DEG_W-1:0] iss_kdeg;
+  logic [SIGN_AW-1:0] iss_sign_addr;
+  logic iss_first;
+  logic iss_last;
+  logic iss_tag;
+  logic iss_blk_first;
+  logic iss_iter_first;
+  logic iss_iter_last;
+  logic [ITER_CNT_W-1:0] iss_iter;
+  logic iss_iter_max;
+  logic iss_early_term;
+
+  // Termination
+  logic flush_valid;
+  logic flush_tag;
+  logic [1:0] handed_off;
+  logic q_full;
+  logic [QUEUE_W-1:0] q_wptr;
+
+  // Read and write data paths
+  logic [SLOT_AW-1:0] rd_slot;
+  logic [Z_MAX*APP_W-1:0] rd_data;
+  logic [1:0] ln_valid;
+  logic [1:0] ln_first;
+  logic [1:0] ln_last;
+  logic [SLOT_W-1:0] ln_pos [2];
+  logic [SLOT_AW-1:0] ln_slot [2];
+  logic [Z_MAX*APP_W-1:0] ln_data [2];
+  logic [1:0] ln_out_valid;
+  logic [Z_MAX*APP_W-1:0] ln_app [2];
+  logic [Z_MAX-1:0] ln_hd [2];
+  logic [1:0] ln_change;
+  logic [1:0] ln_parity_fail;
+
+  logic [1:0] hd_valid;
+  logic [COL_W-1:0] hd_col [2];
+  logic [Z_MAX-1:0] hd_data [2];
+  logic [1:0] hd_tag;
+  logic [ITER_CNT_W-1:0] hd_iter [2];
+  logic [1:0] layer_done;
+  logic [QUEUE_W-1:0] layer_qidx [2];
+  logic [1:0] layer_fail;
+
+  logic sched_busy;
+  logic app_busy;
+  logic term_busy;
+
+  ym_sched #(
+    .SIGN_DEPTH(SIGN_DEPTH)
+  ) u_sched (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_srst_clear(i_srst_clear),
+    .i_dec_blk_valid(i_dec_blk_valid),
+    .o_dec_blk_ready(o_dec_blk_ready),
+    .i_dec_blk(i_dec_blk),
+    .o_blk_ctx(blk_ctx),
+    .o_blk_side(blk_side),
+    .o_blk_start(blk_start),
+    .o_blk_start_tag(blk_start_tag),
+    .o_iss_valid(iss_valid),
+    .i_iss_stall(iss_stall),
+    .o_iss_fire(iss_fire),
+    .o_iss_col(iss_col),
+    .o_iss_ext(iss_ext),
+    .o_iss_shift(iss_shift),
+    .o_iss_slot(iss_slot),
+    .o_iss_row(iss_row),
+    .o_iss_kdeg(iss_kdeg),
+    .o_iss_sign_addr(iss_sign_addr),
+    .o_iss_first(iss_first),
+    .o_iss_last(iss_last),
+    .o_iss_tag(iss_tag),
+    .o_iss_blk_first(iss_blk_first),
+    .o_iss_iter_first(iss_iter_first),
+    .o_iss_iter_last(iss_iter_last),
+    .o_iss_iter(iss_iter),
+    .o_iss_iter_max(iss_iter_max),
+    .o_iss_early_term(iss_early_term),
+    .i_flush_valid(flush_valid),
+    .i_flush_tag(flush_tag),
+    .i_handed_off(handed_off),
+    .o_dec_release(o_dec_release),
+    .o_dec_release_side(o_dec_release_side),
+    .o_busy(sched_busy)
+  );
+
+  ym_app #(
+    .Z_MAX(Z_MAX),
+    .NUM_SLOTS(NUM_SLOTS),
+    .QUEUE_W(QUEUE_W)
+  ) u_app (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_srst_clear(i_srst_clear),
+    .i_blk_ctx(blk_ctx),
+    .i_blk_side(blk_side),
+    .i_iss_valid(iss_valid),
+    .i_iss_fire(iss_fire),
+    .o_iss_stall(iss_stall),
+    .i_iss_col(iss_col),
+    .i_iss_ext(iss_ext),
+    .i_iss_shift(iss_shift),
+    .i_iss_slot(iss_slot),
+    .i_iss_row(iss_row),
+    .i_iss_kdeg(iss_kdeg),
+    .i_iss_first(iss_first),
+    .i_iss_last(iss_last),
+    .i_iss_tag(iss_tag),
+    .i_iss_blk_first(iss_blk_first),
+    .i_iss_iter_first(iss_iter_first),
+    .i_iss_iter(iss_iter),
+    .o_rd_slot(rd_slot),
+    .o_rd_data(rd_data),
+    .o_ch_rd0_en(o_ch_rd0_en),
+    .o_ch_rd0_side(o_ch_rd0_side),
+    .o_ch_rd0_col(o_ch_rd0_col),
+    .i_ch_rd0_data(i_ch_rd0_data),
+    .o_ch_rd1_en(o_ch_rd1_en),
+    .o_ch_rd1_side(o_ch_rd1_side),
+    .o_ch_rd1_col(o_ch_rd1_col),
+    .i_ch_rd1_data(i_ch_rd1_data),
+    .o_ln_valid(ln_valid),
+    .o_ln_first(ln_first),
+    .o_ln_last(ln_last),
+    .o_ln_pos(ln_pos),
+    .o_ln_slot(ln_slot),
+    .o_ln_data(ln_data),
+    .i_ln_valid(ln_out_valid),
+    .i_ln_app(ln_app),
+    .i_ln_hd(ln_hd),
+    .i_ln_change(ln_change),
+    .i_ln_parity_fail(ln_parity_fail),
+    .i_q_full(q_full),
+    .i_q_wptr(q_wptr),
+    .o_hd_valid(hd_valid),
+    .o_hd_col(hd_col),
+    .o_hd_data(hd_data),
+    .o_hd_tag(hd_tag),
+    .o_hd_iter(hd_iter),
+    .o_layer_done(layer_done),
+    .o_layer_qidx(layer_qidx),
+    .o_layer_fail(layer_fail),
+    .o_busy(app_busy),
+    .o_stall(o_stall)
+  );
+
+  ym_cnu #(
+    .Z_MAX(Z_MAX),
+    .NUM_SLOTS(NUM_SLOTS),
+    .SIGN_DEPTH(SIGN_DEPTH)
+  ) u_cnu (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_srst_clear(i_srst_clear),
+    .i_blk_ctx(blk_ctx),
+    .i_blk_start(blk_start),
+    .i_rd_fire(iss_fire),
+    .i_rd_first(iss_first),
+    .i_rd_last(iss_last),
+    .i_rd_ext(iss_ext),
+    .i_rd_row(iss_row),
+    .i_rd_pos(iss_slot),
+    .i_rd_sign_addr(iss_sign_addr),
+    .i_rd_tag(iss_tag),
+    .i_rd_slot(rd_slot),
+    .i_rd_data(rd_data),
+    .i_ln_valid(ln_valid),
+    .i_ln_first(ln_first),
+    .i_ln_last(ln_last),
+    .i_ln_pos(ln_pos),
+    .i_ln_slot(ln_slot),
+    .i_ln_data(ln_data),
+    .o_ln_valid(ln_out_valid),
+    .o_ln_app(ln_app),
+    .o_ln_hd(ln_hd),
+    .o_ln_change(ln_change),
+    .o_ln_parity_fail(ln_parity_fail)
+  );
+
+  ym_term #(
+    .Z_MAX(Z_MAX),
+    .QUEUE_W(QUEUE_W)
+  ) u_term (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_srst_clear(i_srst_clear),
+    .i_blk_ctx(blk_ctx),
+    .i_blk_start(blk_start),
+    .i_blk_start_tag(blk_start_tag),
+    .i_q_push(iss_fire && iss_first),
+    .i_q_tag(iss_tag),
+    .i_q_iter(iss_iter),
+    .i_q_iter_first(iss_iter_first),
+    .i_q_iter_last(iss_iter_last),
+    .i_q_iter_max(iss_iter_max),
+    .i_q_early_term(iss_early_term),
+    .o_q_full(q_full),
+    .o_q_wptr(q_wptr),
+    .i_hd_valid(hd_valid),
+    .i_hd_col(hd_col),
+    .i_hd_data(hd_data),
+    .i_hd_tag(hd_tag),
+    .i_hd_iter(hd_iter),
+    .i_layer_done(layer_done),
+    .i_layer_qidx(layer_qidx),
+    .i_layer_fail(layer_fail),
+    .o_flush_valid(flush_valid),
+    .o_flush_tag(flush_tag),
+    .o_handed_off(handed_off),
+    .o_dec_res_valid(o_dec_res_valid),
+    .i_dec_res_ready(i_dec_res_ready),
+    .o_dec_res(o_dec_res),
+    .o_dec_col_valid(o_dec_col_valid),
+    .i_dec_col_ready(i_dec_col_ready),
+    .o_dec_col_data(o_dec_col_data),
+    .o_dec_col_index(o_dec_col_index),
+    .o_dec_col_last(o_dec_col_last),
+    .o_iter_done(o_iter_done),
+    .o_busy(term_busy)
+  );
+
+  assign o_issue = iss_fire;
+  assign o_busy = sched_busy || app_busy || term_busy;
+
+`ifndef SYNTHESIS
+  // Dual issue is not built yet, so the parameter only reaches the build register
+  a_channel_ports: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst_clear)
+    !(o_ch_rd0_en && o_ch_rd1_en));
+`endif
+
+endmodule
