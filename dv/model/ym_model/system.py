@@ -1,0 +1,142 @@
+# Transaction-level model of the subsystem
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from . import crc, tables
+from .decoder import BlockDecoder
+from .derive import derive
+from .harq import HarqTransfer
+from .memory import ByteMemory
+from .ratematch import rate_recover, scale_llrs
+
+CH_MAX = 31
+CMPL_BYTES = 256
+FLAG_DESC_ERR, FLAG_LEN_ERR, FLAG_HARQ_ERR, FLAG_OUT_ERR, FLAG_TB_CRC_OK, FLAG_ALL_CB_OK = range(6)
+
+
+@dataclass
+class BlockOutcome:
+    crc_ok: bool
+    iters: int
+    E: int
+    kernel_final: bool
+    rx_map: int
+    stored_map: int
+    active_ext: list
+    bits: np.ndarray
+
+
+@dataclass
+class JobOutcome:
+    desc: object
+    params: object
+    flags: int = 0
+    blocks: list = field(default_factory=list)
+    out_bytes: bytes = b""
+    tb_crc_ok: bool = False
+    harq_flushed: bool = False
+    completion: bytes = b""
+
+    @property
+    def desc_err(self):
+        return bool(self.flags >> FLAG_DESC_ERR & 1)
+
+    @property
+    def len_err(self):
+        return bool(self.flags >> FLAG_LEN_ERR & 1)
+
+
+def channel_values(p, combined):
+    """6-bit channel LLRs per base-graph column: fillers +31, punctured 0."""
+    ch = np.zeros((tables.COLS[p.bg], p.zc), dtype=np.int32)
+    flat = np.clip(combined.astype(np.int32), -CH_MAX, CH_MAX).ravel()
+    flat[p.filler_lo:p.filler_hi] = CH_MAX
+    ch[2:] = flat.reshape(-1, p.zc)
+    return ch
+
+
+def active_rows(bg, bitmap):
+    return [r for r in range(tables.CORE_ROWS, tables.ROWS[bg])
+            if bitmap >> tables.ext_cb_column(bg, r) & 1]
+
+
+def completion_entry(desc, flags, blocks):
+    raw = bytearray(CMPL_BYTES)
+    raw[0:2] = (desc.tag & 0xFFFF).to_bytes(2, "little")
+    raw[2] = flags
+    raw[3] = len(blocks) & 0xFF
+    raw[4:6] = (sum(b.iters for b in blocks) & 0xFFFF).to_bytes(2, "little")
+    raw[8:16] = (desc.cookie & (2**64 - 1)).to_bytes(8, "little")
+    for r, block in enumerate(blocks):
+        raw[64 + r] = (int(block.crc_ok) << 7) | (block.iters & 0x7F)
+    return bytes(raw)
+
+
+class Subsystem:
+    """Descriptors and packets in, output bytes, completions and HARQ image out."""
+
+    def __init__(self, z_max=tables.ZC_LIMIT, compand_build=True, harq_mem=None, order_source="auto"):
+        self.z_max = z_max
+        self.compand_build = compand_build
+        self.harq = harq_mem if harq_mem is not None else ByteMemory()
+        self.order_source = order_source
+
+    def run(self, desc, packet_llrs):
+        """Process one job; packet_llrs are every LLR of its packet's beats."""
+        p = derive(desc, self.z_max, self.compand_build)
+        job = JobOutcome(desc=desc, params=p)
+        if not p.legal:
+            job.flags = 1 << FLAG_DESC_ERR
+            job.completion = completion_entry(desc, job.flags, [])
+            return job
+
+        # Stream intake
+        packet_llrs = np.asarray(packet_llrs, dtype=np.int64)
+        beats = len(packet_llrs) // 64
+        if beats != -(-p.G // 64):
+            job.flags |= 1 << FLAG_LEN_ERR
+        llrs = np.zeros(p.G, dtype=np.int64)
+        used = min(p.G, len(packet_llrs))
+        llrs[:used] = packet_llrs[:used]
+        scaled = scale_llrs(llrs, desc.llr_scale)
+
+        # Code blocks
+        transfer = HarqTransfer(self.harq, desc, p) if desc.harq_en else None
+        job.harq_flushed = bool(transfer.flush) if transfer else False
+        decoder = BlockDecoder(p.bg, p.zc, p.Kp, p.crc_kind, desc.offset_ms, desc.ms_offset,
+                               self.order_source)
+        offset = 0
+        for r in range(p.C):
+            E = p.E(r)
+            soft, rx_map = rate_recover(p, scaled[offset:offset + E], desc.qm)
+            offset += E
+            if transfer:
+                combined, stored_map = transfer.combine(r, soft, rx_map)
+            else:
+                stored_map = 0
+                combined = np.zeros(tables.N_COLS[p.bg] * p.zc, dtype=np.int16)
+                combined[:p.Ncb] = soft
+            ch = channel_values(p, combined)
+            active = active_rows(p.bg, stored_map | rx_map)
+            final = p.kernel_final(r)
+            result = decoder.decode(ch, active, desc.early_term, desc.max_iter, desc.pre_iter, final)
+            job.blocks.append(BlockOutcome(result.crc_ok, result.iters, E, final, rx_map,
+                                           stored_map, active, result.bits))
+        if transfer:
+            transfer.finish()
+
+        # Transport-block assembly
+        if p.C == 1:
+            tb_bits = job.blocks[0].bits[:p.A + p.L]
+        else:
+            tb_bits = np.concatenate([b.bits[:p.Kp - 24] for b in job.blocks])
+        job.tb_crc_ok = crc.check(tb_bits, "24A" if p.tb_crc24 else "16")
+        job.out_bytes = np.packbits(tb_bits[:p.A]).tobytes()
+        if job.tb_crc_ok:
+            job.flags |= 1 << FLAG_TB_CRC_OK
+        if all(b.crc_ok for b in job.blocks):
+            job.flags |= 1 << FLAG_ALL_CB_OK
+        job.completion = completion_entry(desc, job.flags, job.blocks)
+        return job
