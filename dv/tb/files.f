@@ -1,0 +1,8 @@
+-f rtl/ym.f
+dv/tb/ym_tb_pkg.sv
+dv/tb/ym_tb_axi_mem.sv
+dv/tb/ym_tb_axil_drv.sv
+dv/tb/ym_tb_stream_src.sv
+dv/tb/ym_tb_axi_check.sv
+dv/tb/ym_tb_checker.sv
+dv/tb/ym_tb.sv

@@ -1,0 +1,745 @@
+// Yuma-LDPC top-level testbench
+
+module ym_tb
+  import ym_pkg::*;
+  import ym_tb_pkg::*;
+#(
+  parameter int unsigned Z_MAX = 384,
+  parameter bit DUAL_ISSUE = 1'b1,
+  parameter bit HARQ_COMPAND = 1'b1
+);
+  timeunit 1ns;
+  timeprecision 1ps;
+
+  localparam int unsigned PERF_TARGET = 704;
+  localparam int unsigned SHOW_MISMATCHES = 5;
+
+  logic i_clk;
+  logic i_rst_n;
+  logic model_rst_n;
+  logic irq_check_en;
+  logic i_s_axil_awvalid;
+  logic o_s_axil_awready;
+  logic [AXIL_ADDR_W-1:0] i_s_axil_awaddr;
+  logic i_s_axil_wvalid;
+  logic o_s_axil_wready;
+  logic [AXIL_DATA_W-1:0] i_s_axil_wdata;
+  logic [AXIL_DATA_W/8-1:0] i_s_axil_wstrb;
+  logic o_s_axil_bvalid;
+  logic i_s_axil_bready;
+  logic [1:0] o_s_axil_bresp;
+  logic i_s_axil_arvalid;
+  logic o_s_axil_arready;
+  logic [AXIL_ADDR_W-1:0] i_s_axil_araddr;
+  logic o_s_axil_rvalid;
+  logic i_s_axil_rready;
+  logic [AXIL_DATA_W-1:0] o_s_axil_rdata;
+  logic [1:0] o_s_axil_rresp;
+  logic o_m_axi_host_awvalid;
+  logic i_m_axi_host_awready;
+  logic [AXI_ID_W-1:0] o_m_axi_host_awid;
+  logic [AXI_ADDR_W-1:0] o_m_axi_host_awaddr;
+  logic [AXI_LEN_W-1:0] o_m_axi_host_awlen;
+  logic [2:0] o_m_axi_host_awsize;
+  logic [1:0] o_m_axi_host_awburst;
+  logic [3:0] o_m_axi_host_awcache;
+  logic [2:0] o_m_axi_host_awprot;
+  logic o_m_axi_host_wvalid;
+  logic i_m_axi_host_wready;
+  logic [AXI_DATA_W-1:0] o_m_axi_host_wdata;
+  logic [AXI_STRB_W-1:0] o_m_axi_host_wstrb;
+  logic o_m_axi_host_wlast;
+  logic i_m_axi_host_bvalid;
+  logic o_m_axi_host_bready;
+  logic [AXI_ID_W-1:0] i_m_axi_host_bid;
+  logic [1:0] i_m_axi_host_bresp;
+  logic o_m_axi_host_arvalid;
+  logic i_m_axi_host_arready;
+  logic [AXI_ID_W-1:0] o_m_axi_host_arid;
+  logic [AXI_ADDR_W-1:0] o_m_axi_host_araddr;
+  logic [AXI_LEN_W-1:0] o_m_axi_host_arlen;
+  logic [2:0] o_m_axi_host_arsize;
+  logic [1:0] o_m_axi_host_arburst;
+  logic [3:0] o_m_axi_host_arcache;
+  logic [2:0] o_m_axi_host_arprot;
+  logic i_m_axi_host_rvalid;
+  logic o_m_axi_host_rready;
+  logic [AXI_ID_W-1:0] i_m_axi_host_rid;
+  logic [AXI_DATA_W-1:0] i_m_axi_host_rdata;
+  logic [1:0] i_m_axi_host_rresp;
+  logic i_m_axi_host_rlast;
+  logic o_m_axi_harq_awvalid;
+  logic i_m_axi_harq_awready;
+  logic [AXI_ID_W-1:0] o_m_axi_harq_awid;
+  logic [AXI_ADDR_W-1:0] o_m_axi_harq_awaddr;
+  logic [AXI_LEN_W-1:0] o_m_axi_harq_awlen;
+  logic [2:0] o_m_axi_harq_awsize;
+  logic [1:0] o_m_axi_harq_awburst;
+  logic [3:0] o_m_axi_harq_awcache;
+  logic [2:0] o_m_axi_harq_awprot;
+  logic o_m_axi_harq_wvalid;
+  logic i_m_axi_harq_wready;
+  logic [AXI_DATA_W-1:0] o_m_axi_harq_wdata;
+  logic [AXI_STRB_W-1:0] o_m_axi_harq_wstrb;
+  logic o_m_axi_harq_wlast;
+  logic i_m_axi_harq_bvalid;
+  logic o_m_axi_harq_bready;
+  logic [AXI_ID_W-1:0] i_m_axi_harq_bid;
+  logic [1:0] i_m_axi_harq_bresp;
+  logic o_m_axi_harq_arvalid;
+  logic i_m_axi_harq_arready;
+  logic [AXI_ID_W-1:0] o_m_axi_harq_arid;
+  logic [AXI_ADDR_W-1:0] o_m_axi_harq_araddr;
+  logic [AXI_LEN_W-1:0] o_m_axi_harq_arlen;
+  logic [2:0] o_m_axi_harq_arsize;
+  logic [1:0] o_m_axi_harq_arburst;
+  logic [3:0] o_m_axi_harq_arcache;
+  logic [2:0] o_m_axi_harq_arprot;
+  logic i_m_axi_harq_rvalid;
+  logic o_m_axi_harq_rready;
+  logic [AXI_ID_W-1:0] i_m_axi_harq_rid;
+  logic [AXI_DATA_W-1:0] i_m_axi_harq_rdata;
+  logic [1:0] i_m_axi_harq_rresp;
+  logic i_m_axi_harq_rlast;
+  logic i_s_axis_llr_tvalid;
+  logic o_s_axis_llr_tready;
+  logic [AXI_DATA_W-1:0] i_s_axis_llr_tdata;
+  logic [TAG_W-1:0] i_s_axis_llr_tuser;
+  logic i_s_axis_llr_tlast;
+  logic o_irq;
+
+  // Clock of 3 ns
+  initial i_clk = 1'b0;
+  always #1.5 i_clk = ~i_clk;
+
+  // Design under test and port checks
+  ym_top #(
+    .Z_MAX(Z_MAX),
+    .DUAL_ISSUE(DUAL_ISSUE),
+    .HARQ_COMPAND(HARQ_COMPAND)
+  ) u_dut (
+    .*
+  );
+
+  ym_tb_checker u_checker (
+    .i_irq_check_en(irq_check_en),
+    .*
+  );
+
+  // Register driver
+  ym_tb_axil_drv u_regs (
+    .i_clk(i_clk),
+    .o_awvalid(i_s_axil_awvalid),
+    .i_awready(o_s_axil_awready),
+    .o_awaddr(i_s_axil_awaddr),
+    .o_wvalid(i_s_axil_wvalid),
+    .i_wready(o_s_axil_wready),
+    .o_wdata(i_s_axil_wdata),
+    .o_wstrb(i_s_axil_wstrb),
+    .i_bvalid(o_s_axil_bvalid),
+    .o_bready(i_s_axil_bready),
+    .i_bresp(o_s_axil_bresp),
+    .o_arvalid(i_s_axil_arvalid),
+    .i_arready(o_s_axil_arready),
+    .o_araddr(i_s_axil_araddr),
+    .i_rvalid(o_s_axil_rvalid),
+    .o_rready(i_s_axil_rready),
+    .i_rdata(o_s_axil_rdata),
+    .i_rresp(o_s_axil_rresp)
+  );
+
+  // Host memory
+  ym_tb_axi_mem #(
+    .NAME("host")
+  ) u_host_mem (
+    .i_clk(i_clk),
+    .i_rst_n(model_rst_n),
+    .i_awvalid(o_m_axi_host_awvalid),
+    .o_awready(i_m_axi_host_awready),
+    .i_awid(o_m_axi_host_awid),
+    .i_awaddr(o_m_axi_host_awaddr),
+    .i_awlen(o_m_axi_host_awlen),
+    .i_awsize(o_m_axi_host_awsize),
+    .i_awburst(o_m_axi_host_awburst),
+    .i_wvalid(o_m_axi_host_wvalid),
+    .o_wready(i_m_axi_host_wready),
+    .i_wdata(o_m_axi_host_wdata),
+    .i_wstrb(o_m_axi_host_wstrb),
+    .i_wlast(o_m_axi_host_wlast),
+    .o_bvalid(i_m_axi_host_bvalid),
+    .i_bready(o_m_axi_host_bready),
+    .o_bid(i_m_axi_host_bid),
+    .o_bresp(i_m_axi_host_bresp),
+    .i_arvalid(o_m_axi_host_arvalid),
+    .o_arready(i_m_axi_host_arready),
+    .i_arid(o_m_axi_host_arid),
+    .i_araddr(o_m_axi_host_araddr),
+    .i_arlen(o_m_axi_host_arlen),
+    .i_arsize(o_m_axi_host_arsize),
+    .i_arburst(o_m_axi_host_arburst),
+    .o_rvalid(i_m_axi_host_rvalid),
+    .i_rready(o_m_axi_host_rready),
+    .o_rid(i_m_axi_host_rid),
+    .o_rdata(i_m_axi_host_rdata),
+    .o_rresp(i_m_axi_host_rresp),
+    .o_rlast(i_m_axi_host_rlast)
+  );
+
+  // HARQ memory
+  ym_tb_axi_mem #(
+    .NAME("harq")
+  ) u_harq_mem (
+    .i_clk(i_clk),
+    .i_rst_n(model_rst_n),
+    .i_awvalid(o_m_axi_harq_awvalid),
+    .o_awready(i_m_axi_harq_awready),
+    .i_awid(o_m_axi_harq_awid),
+    .i_awaddr(o_m_axi_harq_awaddr),
+    .i_awlen(o_m_axi_harq_awlen),
+    .i_awsize(o_m_axi_harq_awsize),
+    .i_awburst(o_m_axi_harq_awburst),
+    .i_wvalid(o_m_axi_harq_wvalid),
+    .o_wready(i_m_axi_harq_wready),
+    .i_wdata(o_m_axi_harq_wdata),
+    .i_wstrb(o_m_axi_harq_wstrb),
+    .i_wlast(o_m_axi_harq_wlast),
+    .o_bvalid(i_m_axi_harq_bvalid),
+    .i_bready(o_m_axi_harq_bready),
+    .o_bid(i_m_axi_harq_bid),
+    .o_bresp(i_m_axi_harq_bresp),
+    .i_arvalid(o_m_axi_harq_arvalid),
+    .o_arready(i_m_axi_harq_arready),
+    .i_arid(o_m_axi_harq_arid),
+    .i_araddr(o_m_axi_harq_araddr),
+    .i_arlen(o_m_axi_harq_arlen),
+    .i_arsize(o_m_axi_harq_arsize),
+    .i_arburst(o_m_axi_harq_arburst),
+    .o_rvalid(i_m_axi_harq_rvalid),
+    .i_rready(o_m_axi_harq_rready),
+    .o_rid(i_m_axi_harq_rid),
+    .o_rdata(i_m_axi_harq_rdata),
+    .o_rresp(i_m_axi_harq_rresp),
+    .o_rlast(i_m_axi_harq_rlast)
+  );
+
+  // Demapper
+  ym_tb_stream_src u_llr_src (
+    .i_clk(i_clk),
+    .i_rst_n(model_rst_n),
+    .o_tvalid(i_s_axis_llr_tvalid),
+    .i_tready(o_s_axis_llr_tready),
+    .o_tdata(i_s_axis_llr_tdata),
+    .o_tuser(i_s_axis_llr_tuser),
+    .o_tlast(i_s_axis_llr_tlast)
+  );
+
+  // Case state
+  ym_tb_config cfg;
+  ym_tb_beat_file host_init;
+  ym_tb_beat_file harq_init;
+  ym_tb_beat_file host_after_reset;
+  ym_tb_beat_file llr;
+  ym_tb_beat_file expect_host;
+  ym_tb_beat_file expect_harq;
+  ym_tb_beat_file expect_regs;
+  string case_dir;
+  string case_name;
+  longint unsigned cycle = 0;
+  longint unsigned max_cycles = 1_000_000;
+  int unsigned seed;
+  int unsigned num_jobs;
+  int unsigned desc_size;
+  int unsigned cmpl_size;
+  logic [63:0] desc_base;
+  logic [63:0] cmpl_base;
+  logic [IRQ_W-1:0] irq_enable;
+  bit serial;
+  bit irq_mode;
+  bit perf_mode;
+  int unsigned submitted = 0;
+  int unsigned cmpl_seen = 0;
+  int unsigned cmpl_index = 0;
+  longint unsigned cmpl_cycles[$];
+
+  // Soft-reset window bookkeeping
+  bit srst_watch = 0;
+  longint unsigned srst_first_ready = '1;
+
+  always @(posedge i_clk) cycle <= cycle + 1;
+
+  // Watchdog
+  always @(posedge i_clk) begin
+    if (cycle == max_cycles) begin
+      note_error($sformatf("watchdog: %0d cycles, %0d of %0d jobs complete, %0d LLR beats sent",
+                           cycle, cmpl_seen, num_jobs, u_llr_src.sent));
+      finish_case();
+    end
+    if (cycle != 0 && cycle % 100_000 == 0)
+      $display("[tb] cycle %0d: %0d jobs submitted, %0d completions, %0d LLR beats sent", cycle,
+               submitted, cmpl_seen, u_llr_src.sent);
+  end
+
+  // Completion write responses, for the throughput measurement
+  always @(posedge i_clk) begin
+    if (i_rst_n && i_m_axi_host_bvalid && o_m_axi_host_bready &&
+        i_m_axi_host_bid == HOST_ID_CMPL)
+      cmpl_cycles.push_back(cycle);
+  end
+
+  // First cycle with a ready of the stream or the register writes since the soft reset
+  always @(posedge i_clk) begin
+    if (srst_watch && srst_first_ready == '1 &&
+        (o_s_axis_llr_tready || o_s_axil_awready || o_s_axil_wready))
+      srst_first_ready <= cycle;
+  end
+
+  // End of the run
+  task automatic finish_case();
+    if (error_count == 0) begin
+      $display("PASS %s", case_name);
+      $finish;
+    end else begin
+      $display("FAIL %s: %s (%0d errors)", case_name, first_error, error_count);
+      $fatal(1, "FAIL %s", case_name);
+    end
+  endtask
+
+  // Stop at once on a broken setup
+  task automatic setup_error(string text);
+    note_error(text);
+    finish_case();
+  endtask
+
+  // Read one case file, a missing required file is an error
+  function automatic ym_tb_beat_file read_file(string name, ym_tb_file_kind_e kind, bit required);
+    ym_tb_beat_file file;
+    int count;
+    file = new();
+    count = file.load({case_dir, "/", name}, kind);
+    if (count < 0 && required) note_error($sformatf("cannot open %s/%s", case_dir, name));
+    else if (count >= 0) $display("[tb] %s: %0d entries", name, count);
+    return count < 0 ? null : file;
+  endfunction
+
+  // Load config.txt and every case file
+  task automatic load_case();
+    if (!$value$plusargs("case_dir=%s", case_dir)) setup_error("no +case_dir=DIR given");
+    if (!$value$plusargs("case=%s", case_name)) begin
+      int slash;
+      slash = -1;
+      for (int i = 0; i < case_dir.len(); i++) if (case_dir[i] == "/") slash = i;
+      case_name = case_dir.substr(slash + 1, case_dir.len() - 1);
+    end
+    cfg = new();
+    if (!cfg.load({case_dir, "/config.txt"})) setup_error($sformatf("cannot open %s/config.txt",
+                                                                      case_dir));
+    desc_base = cfg.need("desc_base");
+    desc_size = int'(cfg.need("desc_size"));
+    cmpl_base = cfg.need("cmpl_base");
+    cmpl_size = int'(cfg.need("cmpl_size"));
+    num_jobs = int'(cfg.need("num_jobs"));
+    serial = cfg.get("serial", 0) != 0;
+    irq_enable = IRQ_W'(cfg.get("irq_enable", 0));
+    irq_mode = irq_enable[IRQ_CMPL];
+    max_cycles = cfg.get("max_cycles", 1_000_000);
+    seed = int'(cfg.get("seed", 1));
+    void'($value$plusargs("tb_seed=%d", seed));
+    perf_mode = $test$plusargs("perf");
+    if (desc_size == 0 || desc_size > 65536 || cmpl_size == 0 || cmpl_size > 65536)
+      note_error("ring sizes must be 1 to 65536 entries");
+    if (num_jobs >= desc_size)
+      note_error($sformatf("%0d jobs do not fit a ring of %0d entries", num_jobs, desc_size));
+    if (cfg.has("soft_reset_at_beat") && serial)
+      note_error("soft_reset_at_beat needs serial 0");
+
+    host_init = read_file("host_init.hex", FILE_MEM, 1);
+    harq_init = read_file("harq_init.hex", FILE_MEM, 1);
+    llr = read_file("llr.hex", FILE_STREAM, 1);
+    expect_host = read_file("expect_host.hex", FILE_EXPECT, 1);
+    expect_harq = read_file("expect_harq.hex", FILE_EXPECT, 1);
+    expect_regs = read_file("expect_regs.txt", FILE_REGS, 1);
+    if (cfg.has("soft_reset_at_beat")) begin
+      host_after_reset = read_file("host_after_reset.hex", FILE_MEM, 1);
+      void'(cfg.need("jobs_after_reset"));
+    end
+    if (error_count != 0) finish_case();
+
+    $display("[tb] case %s: %0d jobs, serial %0d, %s, host latency %0d..%0d, HARQ latency %0d..%0d, backpressure %0d%%, stream gap %0d%%, seed %0d",
+             case_name, num_jobs, serial, irq_mode ? "interrupt" : "polling",
+             cfg.get("host_lat_min", 1), cfg.get("host_lat_max", 1), cfg.get("harq_lat_min", 1),
+             cfg.get("harq_lat_max", 1), cfg.get("backpressure", 0), cfg.get("stream_gap", 0),
+             seed);
+  endtask
+
+  // Model settings, taken once per run
+  task automatic configure_models();
+    int unsigned backpressure;
+    backpressure = int'(cfg.get("backpressure", 0));
+    if (backpressure > 90) backpressure = 90;
+    u_host_mem.lat_min = int'(cfg.get("host_lat_min", 1));
+    u_host_mem.lat_max = int'(cfg.get("host_lat_max", cfg.get("host_lat_min", 1)));
+    u_harq_mem.lat_min = int'(cfg.get("harq_lat_min", 1));
+    u_harq_mem.lat_max = int'(cfg.get("harq_lat_max", cfg.get("harq_lat_min", 1)));
+    u_host_mem.backpressure = backpressure;
+    u_harq_mem.backpressure = backpressure;
+    u_llr_src.gap = int'(cfg.get("stream_gap", 0));
+    if (u_llr_src.gap > 90) u_llr_src.gap = 90;
+    u_host_mem.rng = (seed * 32'h9E37_79B1) ^ 32'h0000_1357 | 32'h1;
+    u_harq_mem.rng = (seed * 32'h85EB_CA77) ^ 32'h0002_4680 | 32'h1;
+    u_llr_src.rng = (seed * 32'hC2B2_AE3D) ^ 32'h0013_5790 | 32'h1;
+    u_regs.rng = (seed * 32'h27D4_EB2F) ^ 32'h0246_8ACE | 32'h1;
+    u_host_mem.rresp_err_id = int'(HOST_ID_DESC);
+
+    // Error responses
+    foreach (cfg.inject[i]) begin
+      case (cfg.inject[i].kind)
+        "harq_bresp_err": u_harq_mem.bresp_err_at.push_back(cfg.inject[i].index);
+        "harq_rresp_err": u_harq_mem.rresp_err_at.push_back(cfg.inject[i].index);
+        "host_bresp_err": u_host_mem.bresp_err_at.push_back(cfg.inject[i].index);
+        "desc_rresp_err": u_host_mem.rresp_err_at.push_back(cfg.inject[i].index);
+        default: setup_error($sformatf("unknown inject kind %s", cfg.inject[i].kind));
+      endcase
+      $display("[tb] inject %s on burst %0d", cfg.inject[i].kind, cfg.inject[i].index);
+    end
+  endtask
+
+  // Memory images and the stream, loaded while the models are in reset
+  function automatic void load_models();
+    u_host_mem.clear();
+    u_host_mem.load(host_init);
+    u_harq_mem.clear();
+    u_harq_mem.load(harq_init);
+    u_llr_src.clear();
+    u_llr_src.load(llr);
+    u_llr_src.pause_at = -1;
+    submitted = 0;
+    cmpl_seen = 0;
+    cmpl_index = 0;
+    cmpl_cycles.delete();
+  endfunction
+
+  // Reset everything, then read a register and offer a stream beat in the first cycle after it
+  task automatic reset_and_start();
+    logic [31:0] data;
+    logic [1:0] resp;
+    int unsigned hold;
+    @(posedge i_clk);
+    irq_check_en <= 1'b0;
+    i_rst_n <= 1'b0;
+    model_rst_n <= 1'b0;
+    u_regs.reset_outputs();
+    hold = 4 + (seed + 7 * u_regs.next_rand()) % 16;
+    repeat (hold) @(posedge i_clk);
+    load_models();
+    u_llr_src.offer_first = 1;
+    model_rst_n <= 1'b1;
+    @(posedge i_clk);
+    i_rst_n <= 1'b1;
+    irq_check_en <= 1'b1;
+    u_regs.read32(REG_ID, data, resp, 1'b1);
+    if (resp !== AXI_RESP_OKAY || data !== ID_VALUE)
+      note_error($sformatf("ID read in the first cycle after reset: %h response %0d", data, resp));
+    $display("[tb] cycle %0d: reset released after %0d cycles, ID %h", cycle, hold, data);
+  endtask
+
+  // Compare a register with its expected value under a mask
+  task automatic expect_reg(logic [AXIL_ADDR_W-1:0] addr, logic [31:0] value, logic [31:0] mask,
+                            string what);
+    logic [31:0] data;
+    u_regs.read_ok(addr, data);
+    if (((data ^ value) & mask) !== '0)
+      note_error($sformatf("%s: register %h expected %h seen %h (mask %h)", what, addr, value,
+                           data, mask));
+  endtask
+
+  // Ring and interrupt setup
+  task automatic program_registers();
+    logic [31:0] data;
+    expect_reg(REG_VERSION, VERSION_VALUE, '1, "VERSION");
+    expect_reg(REG_BUILD, {14'b0, HARQ_COMPAND, DUAL_ISSUE, 6'b0, 10'(Z_MAX)}, 32'h0003_03FF,
+               "BUILD");
+    u_regs.write_ok(REG_DESC_BASE_LO, desc_base[31:0]);
+    u_regs.write_ok(REG_DESC_BASE_HI, desc_base[63:32]);
+    u_regs.write_ok(REG_DESC_SIZE, desc_size);
+    u_regs.write_ok(REG_CMPL_BASE_LO, cmpl_base[31:0]);
+    u_regs.write_ok(REG_CMPL_BASE_HI, cmpl_base[63:32]);
+    u_regs.write_read_together(REG_CMPL_SIZE, cmpl_size, REG_DESC_BASE_LO, data);
+    if (data !== desc_base[31:0])
+      note_error($sformatf("DESC_BASE_LO reads %h, written %h", data, desc_base[31:0]));
+    u_regs.write_ok(REG_IRQ_ENABLE, 32'(irq_enable));
+    check_config_registers("setup");
+    expect_reg(REG_DESC_PROD, 0, '1, "DESC_PROD after reset");
+    expect_reg(REG_DESC_CONS, 0, '1, "DESC_CONS after reset");
+    expect_reg(REG_CMPL_PROD, 0, '1, "CMPL_PROD after reset");
+    expect_reg(REG_CMPL_CONS, 0, '1, "CMPL_CONS after reset");
+    u_regs.write_ok(REG_CONTROL, 32'h1);
+    $display("[tb] cycle %0d: rings at %h (%0d) and %h (%0d), IRQ_ENABLE %h, enabled", cycle,
+             desc_base, desc_size, cmpl_base, cmpl_size, irq_enable);
+  endtask
+
+  task automatic check_config_registers(string when);
+    expect_reg(REG_DESC_BASE_LO, desc_base[31:0], '1, {"DESC_BASE_LO ", when});
+    expect_reg(REG_DESC_BASE_HI, desc_base[63:32], '1, {"DESC_BASE_HI ", when});
+    expect_reg(REG_DESC_SIZE, desc_size, '1, {"DESC_SIZE ", when});
+    expect_reg(REG_CMPL_BASE_LO, cmpl_base[31:0], '1, {"CMPL_BASE_LO ", when});
+    expect_reg(REG_CMPL_BASE_HI, cmpl_base[63:32], '1, {"CMPL_BASE_HI ", when});
+    expect_reg(REG_CMPL_SIZE, cmpl_size, '1, {"CMPL_SIZE ", when});
+    expect_reg(REG_IRQ_ENABLE, 32'(irq_enable), 32'((1 << IRQ_W) - 1), {"IRQ_ENABLE ", when});
+  endtask
+
+  // Collect new completions and hand their ring entries back
+  task automatic update_completions(int unsigned expected_total);
+    logic [31:0] prod;
+    int unsigned delta;
+    u_regs.read_ok(REG_CMPL_PROD, prod);
+    if (prod >= cmpl_size) begin
+      note_error($sformatf("CMPL_PROD %0d outside a ring of %0d", prod, cmpl_size));
+      return;
+    end
+    delta = (prod + cmpl_size - cmpl_index) % cmpl_size;
+    if (delta == 0) return;
+    cmpl_seen += delta;
+    cmpl_index = prod;
+    $display("[tb] cycle %0d: %0d of %0d completions seen", cycle, cmpl_seen, expected_total);
+    if (cmpl_seen > expected_total)
+      note_error($sformatf("%0d completions for %0d jobs", cmpl_seen, expected_total));
+    u_regs.write_ok(REG_CMPL_CONS, prod);
+  endtask
+
+  // Wait by interrupt or by polling until the given number of completions has been seen
+  task automatic wait_completions(int unsigned target, int unsigned expected_total);
+    logic [31:0] status;
+    while (cmpl_seen < target) begin
+      if (irq_mode) begin
+        while (o_irq !== 1'b1) @(posedge i_clk);
+        u_regs.read_ok(REG_IRQ_STATUS, status);
+        if ((status[IRQ_W-1:0] & irq_enable) == 0)
+          note_error($sformatf("o_irq high but IRQ_STATUS %h has no enabled cause", status));
+        u_regs.write_ok(REG_IRQ_STATUS, status);
+      end else begin
+        repeat (20 + u_regs.next_rand() % 400) @(posedge i_clk);
+      end
+      update_completions(expected_total);
+      if (error_count > 20) finish_case();
+    end
+  endtask
+
+  // Compare a memory model with an expectation file
+  function automatic int compare_image(ym_tb_beat_file expected, bit harq, string label);
+    int mismatches;
+    logic [AXI_DATA_W-1:0] seen;
+    logic [AXI_DATA_W-1:0] differ;
+    mismatches = 0;
+    for (int i = 0; i < expected.size(); i++) begin
+      seen = harq ? u_harq_mem.get_beat(expected.addr[i]) : u_host_mem.get_beat(expected.addr[i]);
+      differ = (seen ^ expected.data[i]) & byte_mask(expected.mask[i]);
+      if (differ === '0) continue;
+      mismatches++;
+      if (mismatches > SHOW_MISMATCHES) continue;
+      for (int b = 0; b < AXI_STRB_W; b++) begin
+        if (differ[8*b+:8] !== 8'h00) begin
+          note_error($sformatf("%s: byte %h expected %h seen %h", label,
+                               expected.addr[i] + 64'(b), expected.data[i][8*b+:8], seen[8*b+:8]));
+          break;
+        end
+      end
+      if (mismatches == 1)
+        $display("[tb] %s beat %h\n  expected %h\n  seen     %h\n  mask     %h", label,
+                 expected.addr[i], expected.data[i], seen, expected.mask[i]);
+    end
+    if (mismatches > SHOW_MISMATCHES)
+      note_error($sformatf("%s: %0d of %0d beats differ", label, mismatches, expected.size()));
+    else
+      $display("[tb] %s: %0d beats compared, %0d differ", label, expected.size(), mismatches);
+    return mismatches;
+  endfunction
+
+  // Submit the jobs and wait for their completions
+  task automatic run_jobs(bit check_each);
+    ym_tb_beat_file per_job;
+    if (serial) begin
+      for (int k = 0; k < int'(num_jobs); k++) begin
+        u_regs.write_ok(REG_DESC_PROD, (k + 1) % desc_size);
+        submitted = k + 1;
+        $display("[tb] cycle %0d: job %0d submitted", cycle, k);
+        wait_completions(k + 1, num_jobs);
+        if (check_each) begin
+          per_job = read_file($sformatf("expect_harq_%0d.hex", k), FILE_EXPECT, 1);
+          if (per_job != null) void'(compare_image(per_job, 1, $sformatf("HARQ after job %0d", k)));
+        end
+      end
+    end else begin
+      u_regs.write_ok(REG_DESC_PROD, num_jobs % desc_size);
+      submitted = num_jobs;
+      $display("[tb] cycle %0d: %0d jobs submitted", cycle, num_jobs);
+      wait_completions(num_jobs, num_jobs);
+    end
+  endtask
+
+  // Hard reset in mid-traffic, with the models reset too
+  task automatic hard_reset_in_traffic();
+    longint unsigned at_beat;
+    longint unsigned at_cycle;
+    at_beat = llr.size() / 2;
+    at_cycle = 0;
+    void'($value$plusargs("hard_reset_at_beat=%d", at_beat));
+    void'($value$plusargs("hard_reset_at_cycle=%d", at_cycle));
+    if (at_beat == 0) at_beat = 1;
+    $display("[tb] hard reset test: reset after LLR beat %0d or cycle %0d", at_beat, at_cycle);
+    reset_and_start();
+    program_registers();
+    fork
+      run_jobs(0);
+      begin
+        while (u_llr_src.sent < at_beat && (at_cycle == 0 || cycle < at_cycle))
+          @(posedge i_clk);
+        repeat (u_regs.next_rand() % 64) @(posedge i_clk);
+      end
+    join_any
+    disable fork;
+    $display("[tb] cycle %0d: hard reset with %0d LLR beats sent, %0d completions seen", cycle,
+             u_llr_src.sent, cmpl_seen);
+  endtask
+
+  // Soft reset in mid-packet, then the jobs listed after it
+  task automatic soft_reset_case();
+    longint unsigned at_beat;
+    int unsigned jobs_after;
+    logic [31:0] data;
+    logic [31:0] status;
+    longint unsigned last_busy_ar;
+    longint unsigned write_b_cycle;
+    bit in_progress;
+    at_beat = cfg.need("soft_reset_at_beat");
+    jobs_after = int'(cfg.need("jobs_after_reset"));
+    u_llr_src.pause_at = longint'(at_beat);
+    u_regs.write_ok(REG_DESC_PROD, num_jobs % desc_size);
+    submitted = num_jobs;
+    $display("[tb] cycle %0d: %0d jobs submitted, soft reset after LLR beat %0d", cycle, num_jobs,
+             at_beat);
+    while (u_llr_src.sent < at_beat) @(posedge i_clk);
+
+    // Request the soft reset and watch the readies from its write response on
+    irq_check_en <= 1'b0;
+    u_regs.write_ok(REG_CONTROL, 32'h3);
+    srst_first_ready = '1;
+    srst_watch = 1;
+    $display("[tb] cycle %0d: soft reset requested", cycle);
+
+    // A register write offered during the soft reset must wait for its end
+    last_busy_ar = 0;
+    write_b_cycle = 0;
+    fork
+      begin
+        u_regs.write_ok(REG_IRQ_ENABLE, 32'(irq_enable));
+        write_b_cycle = u_regs.last_b_cycle;
+      end
+      begin
+        in_progress = 1;
+        while (in_progress) begin
+          u_regs.read_ok(REG_STATUS, status);
+          u_regs.read_ok(REG_CONTROL, data);
+          in_progress = data[1];
+          if (in_progress) begin
+            last_busy_ar = u_regs.last_ar_cycle;
+            if (!status[1])
+              note_error($sformatf("STATUS %h shows no soft reset while CONTROL %h does", status,
+                                   data));
+            if (srst_first_ready <= last_busy_ar)
+              note_error($sformatf("ready high in cycle %0d during the soft reset",
+                                   srst_first_ready));
+          end
+        end
+      end
+    join
+    srst_watch = 0;
+    if (last_busy_ar != 0 && write_b_cycle <= last_busy_ar)
+      note_error("register write accepted during the soft reset");
+    $display("[tb] cycle %0d: soft reset done, last seen in progress at cycle %0d", cycle,
+             last_busy_ar);
+
+    // Ring indices cleared, configuration kept
+    expect_reg(REG_DESC_PROD, 0, '1, "DESC_PROD after soft reset");
+    expect_reg(REG_DESC_CONS, 0, '1, "DESC_CONS after soft reset");
+    expect_reg(REG_CMPL_PROD, 0, '1, "CMPL_PROD after soft reset");
+    expect_reg(REG_CMPL_CONS, 0, '1, "CMPL_CONS after soft reset");
+    expect_reg(REG_CONTROL, 32'h1, 32'h3, "CONTROL after soft reset");
+    check_config_registers("after soft reset");
+    u_regs.write_ok(REG_IRQ_STATUS, '1);
+    irq_check_en <= 1'b1;
+
+    // New descriptors at the start of the ring, then the rest of the stream
+    u_host_mem.load(host_after_reset);
+    cmpl_seen = 0;
+    cmpl_index = 0;
+    cmpl_cycles.delete();
+    u_llr_src.pause_at = -1;
+    u_regs.write_ok(REG_DESC_PROD, jobs_after % desc_size);
+    submitted = jobs_after;
+    $display("[tb] cycle %0d: %0d jobs submitted after the soft reset", cycle, jobs_after);
+    wait_completions(jobs_after, jobs_after);
+  endtask
+
+  // Throughput between the first and the last completion
+  task automatic report_perf();
+    longint unsigned span;
+    int unsigned blocks;
+    int unsigned per_block;
+    logic [AXI_DATA_W-1:0] entry;
+    if (cmpl_cycles.size() < 2 || cmpl_seen < 2) begin
+      note_error("perf: fewer than two completions");
+      return;
+    end
+    blocks = 0;
+    for (int i = 1; i < int'(cmpl_seen); i++) begin
+      entry = u_host_mem.get_beat(cmpl_base + 64'((i % cmpl_size) * CMPL_BYTES));
+      blocks += entry[31:24];
+    end
+    if (blocks == 0) begin
+      note_error("perf: completions report no code blocks");
+      return;
+    end
+    span = cmpl_cycles[cmpl_cycles.size() - 1] - cmpl_cycles[0];
+    per_block = int'((span + blocks - 1) / blocks);
+    $display("PERF cycles_per_block=%0d target=%0d", per_block, PERF_TARGET);
+    $display("[tb] perf: %0d cycles for %0d blocks after the first completion", span, blocks);
+    if (per_block > PERF_TARGET)
+      note_error($sformatf("perf: %0d cycles per block above the target of %0d", per_block,
+                           PERF_TARGET));
+  endtask
+
+  // End-of-case checks
+  task automatic final_checks();
+    repeat (200) @(posedge i_clk);
+    if (u_llr_src.pending() != 0)
+      note_error($sformatf("%0d LLR beats never accepted", u_llr_src.pending()));
+    if (!u_host_mem.idle()) note_error("host memory still has transactions in flight");
+    if (!u_harq_mem.idle()) note_error("HARQ memory still has transactions in flight");
+    void'(compare_image(expect_host, 0, "host memory"));
+    void'(compare_image(expect_harq, 1, "HARQ memory"));
+    for (int i = 0; i < expect_regs.size(); i++) begin
+      expect_reg(AXIL_ADDR_W'(expect_regs.addr[i]), expect_regs.data[i][31:0],
+                 expect_regs.mask[i][31:0], "end of case");
+    end
+    $display("[tb] cycle %0d: %0d registers compared, host %0d/%0d and HARQ %0d/%0d bursts (write/read)",
+             cycle, expect_regs.size(), u_host_mem.write_bursts, u_host_mem.read_bursts,
+             u_harq_mem.write_bursts, u_harq_mem.read_bursts);
+    if (perf_mode) report_perf();
+  endtask
+
+  initial begin
+    i_rst_n = 1'b0;
+    model_rst_n = 1'b0;
+    irq_check_en = 1'b0;
+    load_case();
+    configure_models();
+    if ($test$plusargs("hard_reset")) hard_reset_in_traffic();
+    reset_and_start();
+    program_registers();
+    if (cfg.has("soft_reset_at_beat")) soft_reset_case();
+    else run_jobs(1);
+    final_checks();
+    finish_case();
+  end
+
+endmodule

@@ -1,0 +1,295 @@
+// AXI4 slave memory model
+
+module ym_tb_axi_mem
+  import ym_pkg::*;
+  import ym_tb_pkg::*;
+#(
+  parameter string NAME = "mem"
+) (
+  input  logic i_clk,
+  input  logic i_rst_n,
+
+  // Write address
+  input  logic i_awvalid,
+  output logic o_awready,
+  input  logic [AXI_ID_W-1:0] i_awid,
+  input  logic [AXI_ADDR_W-1:0] i_awaddr,
+  input  logic [AXI_LEN_W-1:0] i_awlen,
+  input  logic [2:0] i_awsize,
+  input  logic [1:0] i_awburst,
+
+  // Write data
+  input  logic i_wvalid,
+  output logic o_wready,
+  input  logic [AXI_DATA_W-1:0] i_wdata,
+  input  logic [AXI_STRB_W-1:0] i_wstrb,
+  input  logic i_wlast,
+
+  // Write response
+  output logic o_bvalid,
+  input  logic i_bready,
+  output logic [AXI_ID_W-1:0] o_bid,
+  output logic [1:0] o_bresp,
+
+  // Read address
+  input  logic i_arvalid,
+  output logic o_arready,
+  input  logic [AXI_ID_W-1:0] i_arid,
+  input  logic [AXI_ADDR_W-1:0] i_araddr,
+  input  logic [AXI_LEN_W-1:0] i_arlen,
+  input  logic [2:0] i_arsize,
+  input  logic [1:0] i_arburst,
+
+  // Read data
+  output logic o_rvalid,
+  input  logic i_rready,
+  output logic [AXI_ID_W-1:0] o_rid,
+  output logic [AXI_DATA_W-1:0] o_rdata,
+  output logic [1:0] o_rresp,
+  output logic o_rlast
+);
+
+  // Settings, written by the testbench before traffic starts
+  int unsigned lat_min = 1;
+  int unsigned lat_max = 1;
+  int unsigned backpressure = 0;
+  int unsigned max_outstanding = 32;
+  int unsigned rng = 32'h2545_F491;
+  int unsigned bresp_err_at[$];
+  int unsigned rresp_err_at[$];
+  int rresp_err_id = -1;
+
+  // Statistics since the last model reset
+  longint unsigned cycle = 0;
+  int unsigned write_bursts = 0;
+  int unsigned read_bursts = 0;
+  int unsigned counted_reads = 0;
+  int unsigned write_beats = 0;
+  int unsigned read_beats = 0;
+  int unsigned reads_open = 0;
+  int unsigned error_responses = 0;
+
+  logic [AXI_DATA_W-1:0] mem[logic [AXI_ADDR_W-1:0]];
+
+  ym_tb_aw_t aw_queue[$];
+  ym_tb_wbeat_t w_queue[$];
+  ym_tb_wbeat_t w_pending[$];
+  ym_tb_bresp_t b_queue[$];
+  ym_tb_rbeat_t r_queue[$];
+
+  // Memory access for the testbench
+  function automatic void clear();
+    mem.delete();
+  endfunction
+
+  function automatic void put_beat(logic [AXI_ADDR_W-1:0] addr, logic [AXI_DATA_W-1:0] data);
+    mem[{addr[AXI_ADDR_W-1:6], 6'b0}] = data;
+  endfunction
+
+  function automatic logic [AXI_DATA_W-1:0] get_beat(logic [AXI_ADDR_W-1:0] addr);
+    logic [AXI_ADDR_W-1:0] key;
+    key = {addr[AXI_ADDR_W-1:6], 6'b0};
+    return mem.exists(key) ? mem[key] : '0;
+  endfunction
+
+  function automatic void load(ym_tb_beat_file image);
+    for (int i = 0; i < image.size(); i++) put_beat(image.addr[i], image.data[i]);
+  endfunction
+
+  function automatic int unsigned beats_stored();
+    return mem.num();
+  endfunction
+
+  // Nothing accepted is still waiting for an answer
+  function automatic bit idle();
+    return aw_queue.size() == 0 && w_queue.size() == 0 && b_queue.size() == 0 &&
+        r_queue.size() == 0 && !o_bvalid && !o_rvalid;
+  endfunction
+
+  // Random helpers, own generator so that every simulator sees the same sequence
+  function automatic int unsigned next_rand();
+    rng ^= rng << 13;
+    rng ^= rng >> 17;
+    rng ^= rng << 5;
+    return rng;
+  endfunction
+
+  function automatic bit withhold();
+    return backpressure != 0 && (next_rand() % 100) < backpressure;
+  endfunction
+
+  function automatic int unsigned latency();
+    if (lat_max <= lat_min) return lat_min;
+    return lat_min + next_rand() % (lat_max - lat_min + 1);
+  endfunction
+
+  function automatic bit listed(int unsigned list[$], int unsigned index);
+    foreach (list[i]) if (list[i] == index) return 1;
+    return 0;
+  endfunction
+
+  // Check the burst rules of the specification
+  function automatic void check_burst(string channel, logic [AXI_ADDR_W-1:0] addr,
+                                      logic [AXI_LEN_W-1:0] len, logic [2:0] size,
+                                      logic [1:0] burst);
+    if (burst != AXI_BURST_INCR)
+      note_error($sformatf("%s %s: burst type %0d is not INCR", NAME, channel, burst));
+    if (size != AXI_SIZE_64B)
+      note_error($sformatf("%s %s: size %0d is not 64 bytes", NAME, channel, size));
+    if (len >= AXI_MAX_BURST)
+      note_error($sformatf("%s %s: length %0d beats above 16", NAME, channel, len + 1));
+    if (addr[5:0] != 0)
+      note_error($sformatf("%s %s: address %h not 64-byte aligned", NAME, channel, addr));
+    if (int'(addr[11:0]) + (int'(len) + 1) * BEAT_BYTES > 4096)
+      note_error($sformatf("%s %s: burst at %h of %0d beats crosses 4 KB", NAME, channel, addr,
+                           len + 1));
+  endfunction
+
+  // Drop every transaction in flight
+  function automatic void reset_state();
+    aw_queue.delete();
+    w_queue.delete();
+    w_pending.delete();
+    b_queue.delete();
+    r_queue.delete();
+    write_bursts = 0;
+    read_bursts = 0;
+    counted_reads = 0;
+    write_beats = 0;
+    read_beats = 0;
+    reads_open = 0;
+    error_responses = 0;
+  endfunction
+
+  // Apply one answered write burst
+  function automatic void commit_write(ym_tb_bresp_t response);
+    ym_tb_wbeat_t beat;
+    logic [AXI_DATA_W-1:0] mask;
+    for (int i = 0; i < int'(response.beats); i++) begin
+      beat = w_pending.pop_front();
+      if (response.resp == AXI_RESP_OKAY) begin
+        mask = byte_mask(beat.strb);
+        put_beat(beat.addr, (get_beat(beat.addr) & ~mask) | (beat.data & mask));
+      end
+    end
+  endfunction
+
+  always @(posedge i_clk) begin
+    ym_tb_aw_t aw;
+    ym_tb_wbeat_t beat;
+    ym_tb_bresp_t response;
+    ym_tb_rbeat_t read_beat;
+    logic [1:0] resp;
+    logic [AXI_LEN_W-1:0] len;
+
+    if (!i_rst_n) begin
+      reset_state();
+      o_awready <= 1'b0;
+      o_wready <= 1'b0;
+      o_bvalid <= 1'b0;
+      o_arready <= 1'b0;
+      o_rvalid <= 1'b0;
+      o_rlast <= 1'b0;
+      o_bid <= '0;
+      o_bresp <= '0;
+      o_rid <= '0;
+      o_rresp <= '0;
+      o_rdata <= '0;
+    end else begin
+      cycle++;
+
+      // Accept write addresses and data
+      if (i_awvalid && o_awready) begin
+        check_burst("AW", i_awaddr, i_awlen, i_awsize, i_awburst);
+        len = i_awlen < AXI_MAX_BURST ? i_awlen : AXI_LEN_W'(AXI_MAX_BURST - 1);
+        aw_queue.push_back('{id: i_awid, addr: i_awaddr, len: len});
+      end
+      if (i_wvalid && o_wready) begin
+        w_queue.push_back('{addr: '0, data: i_wdata, strb: i_wstrb, last: i_wlast});
+        write_beats++;
+      end
+
+      // Pair each address with its data beats
+      while (aw_queue.size() > 0 && w_queue.size() > int'(aw_queue[0].len)) begin
+        aw = aw_queue.pop_front();
+        write_bursts++;
+        for (int i = 0; i <= int'(aw.len); i++) begin
+          beat = w_queue.pop_front();
+          if (beat.last != (i == int'(aw.len)))
+            note_error($sformatf("%s W: WLAST %0d on beat %0d of a %0d-beat burst at %h", NAME,
+                                 beat.last, i, aw.len + 1, aw.addr));
+          beat.addr = aw.addr + AXI_ADDR_W'(i * BEAT_BYTES);
+          w_pending.push_back(beat);
+        end
+        resp = listed(bresp_err_at, write_bursts) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+        if (resp != AXI_RESP_OKAY) begin
+          error_responses++;
+          $display("[tb] %s: SLVERR on write burst %0d at %h", NAME, write_bursts, aw.addr);
+        end
+        b_queue.push_back('{id: aw.id, resp: resp, due: cycle + latency(), beats: aw.len + 1});
+      end
+
+      // Write responses, the data becomes visible when its response is issued
+      if (!o_bvalid || i_bready) begin
+        if (b_queue.size() > 0 && b_queue[0].due <= cycle && !withhold()) begin
+          response = b_queue.pop_front();
+          commit_write(response);
+          o_bvalid <= 1'b1;
+          o_bid <= response.id;
+          o_bresp <= response.resp;
+        end else begin
+          o_bvalid <= 1'b0;
+        end
+      end
+
+      // Accept read addresses, data is taken when the address is accepted
+      if (i_arvalid && o_arready) begin
+        check_burst("AR", i_araddr, i_arlen, i_arsize, i_arburst);
+        len = i_arlen < AXI_MAX_BURST ? i_arlen : AXI_LEN_W'(AXI_MAX_BURST - 1);
+        read_bursts++;
+        reads_open++;
+        if (rresp_err_id < 0 || int'(i_arid) == rresp_err_id) counted_reads++;
+        resp = ((rresp_err_id < 0 || int'(i_arid) == rresp_err_id) &&
+                listed(rresp_err_at, counted_reads)) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+        if (resp != AXI_RESP_OKAY) begin
+          error_responses++;
+          $display("[tb] %s: SLVERR on read burst %0d at %h", NAME, counted_reads, i_araddr);
+        end
+        response.due = cycle + latency();
+        for (int i = 0; i <= int'(len); i++) begin
+          read_beat.data = resp == AXI_RESP_OKAY ?
+              get_beat(i_araddr + AXI_ADDR_W'(i * BEAT_BYTES)) : READ_POISON;
+          read_beat.id = i_arid;
+          read_beat.resp = resp;
+          read_beat.last = (i == int'(len));
+          read_beat.due = response.due;
+          r_queue.push_back(read_beat);
+        end
+      end
+
+      // Read data, in order of the addresses
+      if (o_rvalid && i_rready) begin
+        read_beats++;
+        if (o_rlast) reads_open--;
+      end
+      if (!o_rvalid || i_rready) begin
+        if (r_queue.size() > 0 && r_queue[0].due <= cycle && !withhold()) begin
+          read_beat = r_queue.pop_front();
+          o_rvalid <= 1'b1;
+          o_rdata <= read_beat.data;
+          o_rid <= read_beat.id;
+          o_rresp <= read_beat.resp;
+          o_rlast <= read_beat.last;
+        end else begin
+          o_rvalid <= 1'b0;
+        end
+      end
+
+      // Ready outputs for the next cycle
+      o_awready <= (aw_queue.size() + b_queue.size() < int'(max_outstanding)) && !withhold();
+      o_wready <= (w_queue.size() < int'(max_outstanding * AXI_MAX_BURST)) && !withhold();
+      o_arready <= (reads_open < max_outstanding) && !withhold();
+    end
+  end
+
+endmodule
