@@ -1,0 +1,18 @@
+# A block never issues past its bound of iterations.
+
+[options]
+mode prove
+depth 6
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang --top ym_sched_iter_prove ym_pkg.sv ym_bg_pkg.sv ym_sched.sv ym_sched_iter_prove.sv
+prep -top ym_sched_iter_prove
+
+[files]
+../rtl/ym_pkg.sv
+../rtl/ym_bg_pkg.sv
+../rtl/dec/ym_sched.sv
+ym_sched_iter_prove.sv
