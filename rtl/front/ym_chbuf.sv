@@ -265,8 +265,8 @@ module ym_chbuf
   assign o_ch_rd1_data = rd1_side_r ? ext_rdata[1] : ext_rdata[0];
 
 `ifndef SYNTHESIS
-  a_dec_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst_clear)
-    o_dec_blk_valid && !i_dec_blk_ready |=> o_dec_blk_valid && $stable(o_dec_blk));
+  a_dec_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_dec_blk_valid && !i_dec_blk_ready && !i_srst_clear |=> o_dec_blk_valid && $stable(o_dec_blk));
   a_write_own_side: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     wr_pend_r |-> side_state_r[wr_side_r] == SIDE_LOAD);
   a_no_decoder_side_write: assert property (@(posedge i_clk) disable iff (!i_rst_n)

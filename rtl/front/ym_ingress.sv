@@ -105,6 +105,7 @@ module ym_ingress
   logic [E_W-1:0] chunk_eq;
 
   logic cap_free;
+  logic drop_beat;
   logic beat_fire;
   logic first_beat;
   logic tag_match;
@@ -140,10 +141,13 @@ module ym_ingress
     return shifted[LLR_W-1:0];
   endfunction
 
-  // Stream acceptance
+  // Stream acceptance. The rest of a packet that is not ours (wrong tag, illegal
+  // descriptor, long tail, or cut by a soft reset) is dropped without a record.
   assign cap_free = !cap_valid_r || skid_ready;
-  assign o_s_axis_llr_tready = i_rst_n && rec_valid_r && rec_ready_r && !fill_r && !done_valid_r &&
-                               !i_srst_quiesce && cap_free;
+  assign drop_beat = in_pkt_r && !acc_r;
+  assign o_s_axis_llr_tready = i_rst_n && !i_srst_quiesce &&
+                               (drop_beat || (rec_valid_r && rec_ready_r && !fill_r && !done_valid_r &&
+                                              cap_free));
   assign beat_fire = i_s_axis_llr_tvalid && o_s_axis_llr_tready;
   assign first_beat = !in_pkt_r;
   assign tag_match = (i_s_axis_llr_tuser == rec_tag_r);
@@ -377,9 +381,11 @@ module ym_ingress
   a_tready_quiesce: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_srst_quiesce |-> !o_s_axis_llr_tready);
   a_tready_record: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_s_axis_llr_tready |-> rec_valid_r);
-  a_done_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst_clear)
-    o_ing_done_valid && !i_ing_done_ready |=> o_ing_done_valid && $stable(o_ing_done));
+    o_s_axis_llr_tready && !drop_beat |-> rec_valid_r);
+  a_drop_not_ours: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    beat_fire && drop_beat |-> !ours && !emit);
+  a_done_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_ing_done_valid && !i_ing_done_ready && !i_srst_clear |=> o_ing_done_valid && $stable(o_ing_done));
   a_fill_not_acc: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(fill_r && acc_r));
   a_emit_left: assert property (@(posedge i_clk) disable iff (!i_rst_n)

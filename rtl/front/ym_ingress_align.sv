@@ -232,8 +232,8 @@ module ym_ingress_align
   assign o_chunk_eq = chunk_eq_r;
 
 `ifndef SYNTHESIS
-  a_chunk_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst_clear)
-    o_chunk_valid && !i_chunk_ready |=> o_chunk_valid && $stable(o_chunk_data) &&
+  a_chunk_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_chunk_valid && !i_chunk_ready && !i_srst_clear |=> o_chunk_valid && $stable(o_chunk_data) &&
     $stable(o_chunk_count) && $stable(o_chunk_blk_last));
   a_residue_in_block: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     active_r |-> E_W'(rc_r) <= need_r);

@@ -30,7 +30,8 @@ module ym_ingress_deint
 
   // Round buffers: a round holds offsets 64 s .. 64 s + 63 of every row, that is
   // Qm chunks of the block in natural order.
-  logic [LLR_W-1:0] raw_r [2][ROUND_LLRS];
+  // Packed, so that it stays flops: the gather reads every entry in one cycle
+  logic [1:0][ROUND_LLRS-1:0][LLR_W-1:0] raw_r;
   logic [1:0] full_r;
   logic [3:0] info_qm_r [2];
   logic [6:0] info_rem_r [2];
@@ -126,7 +127,7 @@ module ym_ingress_deint
   assign rd_qm = info_qm_r[rd_bank_r];
 
   always_comb begin
-    for (int p = 0; p < LANES; p++) begin
+    for (int unsigned p = 0; p < LANES; p++) begin
       case (rd_qm)
         4'd2: gather[p*LLR_W+:LLR_W] = raw_r[rd_bank_r][9'(2 * p) + 9'(row_r[0])];
         4'd4: gather[p*LLR_W+:LLR_W] = raw_r[rd_bank_r][9'(4 * p) + 9'(row_r[1:0])];
@@ -191,8 +192,8 @@ module ym_ingress_deint
   assign o_seg = seg_r;
 
 `ifndef SYNTHESIS
-  a_seg_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst_clear)
-    o_seg_valid && !i_seg_ready |=> o_seg_valid && $stable(o_seg));
+  a_seg_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_seg_valid && !i_seg_ready && !i_srst_clear |=> o_seg_valid && $stable(o_seg));
   a_no_overwrite: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     wr_fire |-> !full_r[wr_bank_r]);
   a_first_at_round_start: assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -47,6 +47,15 @@ module ym_rrec
     ST_CLEAR
   } state_t;
 
+  // Index into the non-filler sequence with its distances to the filler start
+  // and to the wrap
+  typedef struct packed {
+    logic [NCB_W-1:0] v;
+    logic [NCB_W-1:0] to_fs;
+    logic [NCB_W-1:0] to_len;
+    logic lt_fs;
+  } vpos_t;
+
   state_t state_r;
   logic [2:0] setup_cnt_r;
 
@@ -64,6 +73,8 @@ module ym_rrec
   logic [NCB_W-1:0] len_r;
   logic [NCB_W-1:0] v0_r;
   logic kernel_final_r;
+  logic fs_is_len_r;
+  vpos_t wrap_pos_r;
   logic [POS_W-1:0] va_lo_r;
   logic [POS_W-1:0] va_hi_r;
   logic [POS_W-1:0] vb_hi_r;
@@ -81,7 +92,10 @@ module ym_rrec
   logic [3:0] rows_r;
   logic in_round0_r;
   logic [2:0] ptr_r;
-  logic [NCB_W-1:0] v_next_r [MAX_ROWS];
+  vpos_t v_next_r [MAX_ROWS];
+  vpos_t pos0_r;
+  vpos_t new_pos_r;
+  logic new_ready_r;
   logic [E_W-1:0] e_next_r [MAX_ROWS];
   logic [NCB_W-1:0] start_v_r;
   logic [NCB_W-1:0] step_r;
@@ -96,7 +110,7 @@ module ym_rrec
   // Walker
   logic w_active_r;
   logic [WORD_W-1:0] w_data_r;
-  logic [NCB_W-1:0] w_v_r;
+  vpos_t w_pos_r;
   logic [6:0] w_rem_r;
   logic [6:0] w_lane_r;
   logic [2:0] w_row_r;
@@ -115,10 +129,10 @@ module ym_rrec
   logic [BADDR_W-1:0] add_addr_r [2];
   logic [LANES-1:0] add_mask_r [2];
   logic [WORD_W-1:0] add_rot_r;
+  logic [1:0] add_fwd_r;
+  logic [1:0] add_old_valid_r;
 
   // Last write of each bank, for forwarding
-  logic [1:0] last_we_r;
-  logic [BADDR_W-1:0] last_addr_r [2];
   logic [WORD_W-1:0] last_data_r [2];
 
   // Soft buffer
@@ -150,7 +164,8 @@ module ym_rrec
   logic is_cont0;
   logic is_new;
   logic [2:0] take_row;
-  logic [NCB_W-1:0] take_v;
+  vpos_t take_pos;
+  logic new_load;
   logic [NCB_W-1:0] step_eff;
   logic [POS_W-1:0] new_sum;
   logic [NCB_W-1:0] new_v;
@@ -160,12 +175,11 @@ module ym_rrec
   logic take;
 
   // Walker step
-  logic lt_fs;
   logic [NCB_W-1:0] run_room;
   logic [6:0] run_len;
   logic [NCB_W-1:0] run_p;
-  logic [NCB_W-1:0] v_end_raw;
-  logic [NCB_W-1:0] v_end;
+  vpos_t cut_pos;
+  vpos_t end_pos;
   logic last_run;
 
   // Add stage inputs
@@ -174,6 +188,10 @@ module ym_rrec
   logic [5:0] a_off;
   logic [7:0] a_end;
   logic [5:0] a_rot_amt;
+  logic [BADDR_W-1:0] a_addr [2];
+  logic [1:0] a_en;
+  logic [1:0] a_fwd;
+  logic [1:0] a_old_valid;
   logic [WORD_W-1:0] a_rot;
   logic [LANES-1:0] a_mask_lo;
   logic [LANES-1:0] a_mask_hi;
@@ -222,6 +240,15 @@ module ym_rrec
     .o_data(head)
   );
 
+  function automatic vpos_t pos_of(input logic [NCB_W-1:0] v);
+    vpos_t pos;
+    pos.v = v;
+    pos.to_fs = fs_r - v;
+    pos.to_len = len_r - v;
+    pos.lt_fs = (v < fs_r);
+    return pos;
+  endfunction
+
   // Block sequencer
   assign fill_done = last_taken_r && !w_active_r && !run_valid_r && !add_valid_r;
   assign drain_start = (state_r == ST_FILL) && fill_done && map_done && blk_sent_r;
@@ -268,6 +295,8 @@ module ym_rrec
     else if (ctx.k0 < fe_r) v0_raw = POS_W'(fs_r);
     else v0_raw = POS_W'(ctx.k0 - nf_r);
     v0_r <= (v0_raw == POS_W'(len_r)) ? '0 : NCB_W'(v0_raw);
+    fs_is_len_r <= (fs_r == len_r);
+    wrap_pos_r <= pos_of('0);
     kernel_final_r <= (ctx.k0 == '0) && (ctx.e <= E_W'(len_r));
 
     // Received virtual ranges: [v0, v0 + E) modulo the non-filler length
@@ -344,7 +373,9 @@ module ym_rrec
 
   // Look up the circular-buffer index of the head segment. A row continues at
   // the index where its previous segment ended; a new row of round 0 starts one
-  // row step (E/Qm modulo the non-filler length) after the previous row.
+  // row step (E/Qm modulo the non-filler length) after the previous row. Every
+  // index travels with its distances to the filler start and to the wrap, so
+  // that the walker cuts runs without an adder in its loop.
   assign e_in = head.e_index;
   assign e_next0 = (w_active_r && w_row_r == '0) ? w_e_next_r : e_next_r[0];
   assign is_first = (rows_r == '0);
@@ -364,16 +395,35 @@ module ym_rrec
   end
 
   always_comb begin
-    if (is_first) take_v = v0_r;
-    else if (is_new) take_v = new_v;
-    else if (w_active_r && w_row_r == take_row) take_v = v_end;
-    else take_v = v_next_r[take_row];
+    if (is_first) take_pos = pos0_r;
+    else if (is_new) take_pos = new_pos_r;
+    else if (w_active_r && w_row_r == take_row) take_pos = end_pos;
+    else take_pos = v_next_r[take_row];
   end
+
+  // A new row waits one cycle while its start index is formed
+  assign new_load = head_valid && (state_r == ST_FILL) && !last_taken_r && is_new && !new_ready_r &&
+                    !need_rem && !rem_busy_r;
 
   assign walker_free = !w_active_r || last_run;
   assign take = head_valid && (state_r == ST_FILL) && !last_taken_r && walker_free &&
-                !need_rem && !rem_busy_r;
+                !need_rem && !rem_busy_r && (!is_new || new_ready_r);
   assign head_ready = take;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_srst_clear) begin
+      new_ready_r <= 1'b0;
+    end else if (map_start || take) begin
+      new_ready_r <= 1'b0;
+    end else if (new_load) begin
+      new_ready_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (new_load) new_pos_r <= pos_of(new_v);
+    pos0_r <= pos_of(v0_r);
+  end
 
   // Row table
   always_ff @(posedge i_clk) begin
@@ -395,7 +445,7 @@ module ym_rrec
         last_taken_r <= head.cb_last_seg;
         if (is_first || is_new) begin
           rows_r <= rows_r + 1'b1;
-          start_v_r <= take_v;
+          start_v_r <= take_pos.v;
         end
         if (is_new && !step_valid_r) step_valid_r <= 1'b1;
         if (is_cont0) begin
@@ -412,7 +462,7 @@ module ym_rrec
     if (take && is_new && !step_valid_r) step_r <= NCB_W'(e_in);
     if (rem_busy_r && rem_bit_r == '0) step_r <= NCB_W'(rem_next(rem_acc_r, e_in[0], len_r));
     if (w_active_r && last_run) begin
-      v_next_r[w_row_r] <= v_end;
+      v_next_r[w_row_r] <= end_pos;
       e_next_r[w_row_r] <= w_e_next_r;
     end
   end
@@ -446,13 +496,34 @@ module ym_rrec
   end
 
   // Walker: cut the segment at the filler start and at the wrap
-  assign lt_fs = (w_v_r < fs_r);
-  assign run_room = lt_fs ? (fs_r - w_v_r) : (len_r - w_v_r);
-  assign run_len = (run_room < NCB_W'(w_rem_r)) ? 7'(run_room) : w_rem_r;
-  assign run_p = lt_fs ? w_v_r : (w_v_r + nf_r);
-  assign v_end_raw = w_v_r + NCB_W'(run_len);
-  assign v_end = (v_end_raw == len_r) ? '0 : v_end_raw;
-  assign last_run = (run_len == w_rem_r);
+  assign run_room = w_pos_r.lt_fs ? w_pos_r.to_fs : w_pos_r.to_len;
+  assign last_run = (NCB_W'(w_rem_r) <= run_room);
+  assign run_len = last_run ? w_rem_r : 7'(run_room);
+  assign run_p = w_pos_r.lt_fs ? w_pos_r.v : (w_pos_r.v + nf_r);
+
+  // Index after a cut that is not the last run: the filler start, or 0 at the wrap
+  always_comb begin
+    if (w_pos_r.lt_fs && !fs_is_len_r) begin
+      cut_pos.v = fs_r;
+      cut_pos.to_fs = '0;
+      cut_pos.to_len = len_r - fs_r;
+      cut_pos.lt_fs = 1'b0;
+    end else begin
+      cut_pos = wrap_pos_r;
+    end
+  end
+
+  // Index after the last run of the segment
+  always_comb begin
+    if (w_pos_r.to_len == NCB_W'(w_rem_r)) begin
+      end_pos = wrap_pos_r;
+    end else begin
+      end_pos.v = w_pos_r.v + NCB_W'(w_rem_r);
+      end_pos.to_fs = w_pos_r.to_fs - NCB_W'(w_rem_r);
+      end_pos.to_len = w_pos_r.to_len - NCB_W'(w_rem_r);
+      end_pos.lt_fs = w_pos_r.lt_fs && (w_pos_r.to_fs != NCB_W'(w_rem_r));
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_srst_clear) begin
@@ -467,13 +538,13 @@ module ym_rrec
   always_ff @(posedge i_clk) begin
     if (take) begin
       w_data_r <= head.llr;
-      w_v_r <= take_v;
+      w_pos_r <= take_pos;
       w_rem_r <= head.count;
       w_lane_r <= '0;
       w_row_r <= take_row;
       w_e_next_r <= head.e_index + E_W'(head.count);
     end else if (w_active_r) begin
-      w_v_r <= v_end;
+      w_pos_r <= cut_pos;
       w_rem_r <= w_rem_r - run_len;
       w_lane_r <= w_lane_r + run_len;
     end
@@ -520,27 +591,44 @@ module ym_rrec
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (run_valid_r) begin
-      add_rot_r <= a_rot;
-      add_en_r[a_word[0]] <= 1'b1;
-      add_addr_r[a_word[0]] <= BADDR_W'(a_word >> 1);
-      add_mask_r[a_word[0]] <= a_mask_lo;
-      add_en_r[a_word_hi[0]] <= a_two;
-      add_addr_r[a_word_hi[0]] <= BADDR_W'(a_word_hi >> 1);
-      add_mask_r[a_word_hi[0]] <= a_mask_hi;
+  // Bank of each word of the run
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      a_en[b] = (a_word[0] == 1'(b)) || a_two;
+      a_addr[b] = (a_word[0] == 1'(b)) ? BADDR_W'(a_word >> 1) : BADDR_W'(a_word_hi >> 1);
     end
   end
 
-  // Read-modify-write; the previous cycle's write to the same word is forwarded
-  // because the read was issued in the cycle of that write.
+  // Decide the source of the old value one stage ahead. The write of this cycle
+  // is not seen by this cycle's read, so it is forwarded, and it also makes its
+  // word valid.
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      a_fwd[b] = ram_we[b] && (ram_waddr[b] == a_addr[b]);
+      a_old_valid[b] = a_fwd[b] || word_valid_r[{a_addr[b], 1'(b)}];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (run_valid_r) begin
+      add_rot_r <= a_rot;
+      add_en_r <= a_en;
+      add_addr_r <= a_addr;
+      add_mask_r[a_word[0]] <= a_mask_lo;
+      add_mask_r[a_word_hi[0]] <= a_mask_hi;
+      add_fwd_r <= a_fwd;
+      add_old_valid_r <= a_old_valid;
+    end
+  end
+
+  // Read-modify-write with the previous cycle's write forwarded
   always_comb begin
     for (int b = 0; b < 2; b++) begin
       logic [WORD_W-1:0] old;
       ram_we[b] = add_valid_r && add_en_r[b];
       ram_waddr[b] = add_addr_r[b];
-      if (last_we_r[b] && last_addr_r[b] == add_addr_r[b]) old = last_data_r[b];
-      else if (word_valid_r[{add_addr_r[b], 1'(b)}]) old = ram_rdata[b];
+      if (add_fwd_r[b]) old = last_data_r[b];
+      else if (add_old_valid_r[b]) old = ram_rdata[b];
       else old = '0;
       for (int l = 0; l < LANES; l++) begin
         ram_wdata[b][l*LLR_W+:LLR_W] = sat_add(old[l*LLR_W+:LLR_W],
@@ -550,19 +638,8 @@ module ym_rrec
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_srst_clear) begin
-      last_we_r <= '0;
-    end else begin
-      last_we_r <= ram_we;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
     for (int b = 0; b < 2; b++) begin
-      if (ram_we[b]) begin
-        last_addr_r[b] <= ram_waddr[b];
-        last_data_r[b] <= ram_wdata[b];
-      end
+      if (ram_we[b]) last_data_r[b] <= ram_wdata[b];
     end
   end
 
@@ -637,8 +714,8 @@ module ym_rrec
   );
 
 `ifndef SYNTHESIS
-  a_blk_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst_clear)
-    o_drain_blk_valid && !i_drain_blk_ready |=> o_drain_blk_valid && $stable(o_drain_blk));
+  a_blk_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_drain_blk_valid && !i_drain_blk_ready && !i_srst_clear |=> o_drain_blk_valid && $stable(o_drain_blk));
   a_seg_block: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     take |-> head.cb_idx == ctx.cb_idx);
   a_seg_count: assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -651,13 +728,18 @@ module ym_rrec
   a_new_row_step: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     take && is_new |-> !e_ge_len || step_valid_r);
   a_walker_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    w_active_r |-> w_v_r < len_r && run_len != '0);
+    w_active_r |-> w_pos_r.v < len_r && run_len != '0);
+  a_walker_distances: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    w_active_r |-> w_pos_r.to_len == len_r - w_pos_r.v && w_pos_r.lt_fs == (w_pos_r.v < fs_r) &&
+    (!w_pos_r.lt_fs || w_pos_r.to_fs == fs_r - w_pos_r.v));
   a_run_in_buffer: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     run_valid_r |-> 32'(run_p_r) + 32'(run_len_r) <= 32'(ctx.ncb));
   a_no_fill_in_drain: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r == ST_DRAIN |-> !run_valid_r && !add_valid_r && !w_active_r);
-  a_valid_on_write: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst_clear)
-    ram_we[0] |=> word_valid_r[{last_addr_r[0], 1'b0}]);
+  logic [BADDR_W-1:0] check_waddr_r;
+  always_ff @(posedge i_clk) check_waddr_r <= ram_waddr[0];
+  a_valid_on_write: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ram_we[0] && !i_srst_clear |=> word_valid_r[{check_waddr_r, 1'b0}]);
   a_clear_idle: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r == ST_CLEAR |-> !ram_we[0] && !ram_we[1]);
   a_ctx_present: assert property (@(posedge i_clk) disable iff (!i_rst_n)

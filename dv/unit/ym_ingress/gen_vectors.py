@@ -125,6 +125,9 @@ class Writer:
         self.fh = fh
         self.tb = 0
         self.tag_drops = 0
+        self.beats = 0
+        self.pkt_start = 0
+        self.pkt_beats = 0
 
     def packet(self, tag, llrs, extra_beats=0, cut_beats=None):
         beats = [llrs[i:i + 64] for i in range(0, len(llrs), 64)]
@@ -133,6 +136,9 @@ class Writer:
         beats += [[self.rng.randint(-128, 127) for _ in range(64)] for _ in range(extra_beats)]
         if cut_beats is not None:
             beats = beats[:cut_beats]
+        self.pkt_start = self.beats
+        self.pkt_beats = len(beats)
+        self.beats += len(beats)
         self.fh.write(f"P {tag} {len(beats)}\n")
         for i, bt in enumerate(beats):
             self.fh.write(f"D {int(i == len(beats) - 1)} {hexword(bt)}\n")
@@ -140,7 +146,12 @@ class Writer:
     def junk_packet(self, tag, nbeats):
         self.packet(tag, [self.rng.randint(-128, 127) for _ in range(64 * nbeats)])
 
-    def job(self, p, qm, nl, gp, rv, scale, mag, mode='exact', wrong_tag=False):
+    def soft_reset(self, beat, hold_records):
+        """Soft reset right after beat `beat` (1-based) of the last packet written."""
+        assert 1 <= beat <= self.pkt_beats
+        self.fh.write(f"R {self.pkt_start + beat} {self.pkt_start + self.pkt_beats} {int(hold_records)}\n")
+
+    def job(self, p, qm, nl, gp, rv, scale, mag, mode='exact', wrong_tag=False, extra=None):
         rng = self.rng
         tag = rng.randint(0, 0xFFFF)
         c = p['c']
@@ -163,7 +174,7 @@ class Writer:
             x = x[:g]
             err = int(cut < nbeats)
         elif mode == 'long':
-            self.packet(tag, x, extra_beats=rng.randint(1, 3))
+            self.packet(tag, x, extra_beats=extra or rng.randint(1, 3))
             err = 1
         else:
             self.packet(tag, x)
@@ -240,6 +251,12 @@ def main():
             wr.job(p, qm, 1, gp, rng.randint(0, 3), 32, mag)
         print("repetition jobs written", flush=True)
 
+        # Segments that end exactly at the filler start, and fillers that reach Ncb
+        for ncb, qm, gp in ((4224, 1, 2000), (4224, 2, 1400), (1024, 1, 1500), (1024, 2, 900)):
+            p = dict(bg2=0, c=1, kp=768, zc=64, k=22 * 64, n=66 * 64, ncb=ncb)
+            wr.job(p, qm, 1, gp, 0, 32, 127)
+        print("filler-edge jobs written", flush=True)
+
         # Small blocks: several per beat and blocks without LLRs
         for _ in range(3):
             p = pick(rng, 1, 24, 200, False)
@@ -252,6 +269,44 @@ def main():
         p = pick(rng, 0, 500, 2000, True)
         wr.job(p, 4, 2, 400, 3, 32, 127, 'exact', wrong_tag=True)
         wr.desc_err()
+        print("descriptor-error jobs written", flush=True)
+
+        # Soft reset at beat 100 of a 300-beat packet; the next records wait until
+        # the rest of the cut packet has been dropped
+        p = derive(8000, 0, 0)
+        wr.job(pick(rng, 1, 200, 2000, False), 4, 1, 300, 0, 32, 127)
+        wr.job(p, 2, 1, 9600, 0, 32, 127)
+        assert wr.pkt_beats == 300
+        wr.soft_reset(100, True)
+        wr.job(pick(rng, 0, 2000, 8000, False), 6, 1, 1200, 0, 32, 127)
+        wr.job(pick(rng, 1, 200, 3000, True), 2, 1, 700, 2, 32, 127, wrong_tag=True)
+        wr.job(pick(rng, 0, 9000, 30000, False), 8, 1, 2000, 1, 32, 127)
+
+        # Soft reset at a random beat, records offered in the first cycle after it
+        for _ in range(3):
+            p = pick(rng, rng.randint(0, 1), 500, 3500, False)
+            wr.job(p, 4, 1, 1500, rng.randint(0, 3), 32, 127)
+            wr.soft_reset(rng.randint(1, wr.pkt_beats - 1), False)
+            wr.job(pick(rng, 0, 24, 3000, False), 2, 1, rng.randint(50, 900), 0, 32, 127)
+
+        # Soft reset on the last beat of a packet, so nothing is left to drop
+        wr.job(pick(rng, 1, 24, 2000, False), 2, 1, 500, 0, 32, 127)
+        fh.write(f"T {rng.randint(0, 0xFFFF)} 0 64 1 1 1 64 64 32\n")
+        wr.soft_reset(wr.pkt_beats, False)
+        wr.job(pick(rng, 1, 24, 2000, False), 1, 1, 400, 0, 32, 127, wrong_tag=True)
+
+        # Soft reset inside a wrong-tag packet and inside the dropped tail of a long one
+        wr.job(pick(rng, 0, 24, 2000, False), 2, 1, 300, 0, 32, 127)
+        tag = rng.randint(0, 0xFFFF)
+        fh.write(f"T {tag} 0 64 1 1 1 64 64 32\n")
+        wr.junk_packet(tag ^ 0x00FF, 6)
+        wr.tag_drops += 1
+        wr.soft_reset(3, rng.random() < 0.5)
+        wr.job(pick(rng, 0, 24, 2000, False), 2, 1, 300, 0, 32, 127, mode='long', extra=5)
+        wr.soft_reset(wr.pkt_beats - 2, False)
+        wr.job(pick(rng, 1, 24, 2000, False), 8, 1, 250, 3, 32, 127)
+        wr.job(pick(rng, 0, 24, 2000, False), 2, 1, 300, 0, 32, 127, wrong_tag=True)
+        print("soft-reset jobs written", flush=True)
         fh.write(f"Z {wr.tag_drops}\n")
     print(f"{wr.tb} transport blocks, {wr.tag_drops} wrong-tag packets", flush=True)
 

@@ -16,6 +16,7 @@ module ym_ingress_tb;
     logic [E_W-1:0] e_lo;
     logic [E_W-1:0] e_hi;
     logic [7:0] scale;
+    int epoch;
   } rec_t;
 
   typedef struct {
@@ -28,7 +29,30 @@ module ym_ingress_tb;
     logic [CB_IDX_W-1:0] cb_idx;
     logic [CB_COLS-1:0] rx_map;
     logic kfinal;
+    int epoch;
   } blk_exp_t;
+
+  typedef struct {
+    ym_cb_ctx_t ctx;
+    int epoch;
+  } cb_exp_t;
+
+  typedef struct {
+    ym_word_t word;
+    int epoch;
+  } word_exp_t;
+
+  typedef struct {
+    ym_tb_done_t done;
+    int epoch;
+  } done_exp_t;
+
+  // Soft reset after a given number of accepted beats
+  typedef struct {
+    longint at_beat;
+    longint cut_end;
+    int hold_records;
+  } srst_t;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -66,10 +90,17 @@ module ym_ingress_tb;
   // Vectors
   rec_t rec_q[$];
   beat_t beat_q[$];
-  ym_cb_ctx_t cb_q[$];
+  cb_exp_t cb_q[$];
   blk_exp_t blk_q[$];
-  ym_word_t word_q[$];
-  ym_tb_done_t done_q[$];
+  word_exp_t word_q[$];
+  done_exp_t done_q[$];
+  srst_t srst_q[$];
+  int epoch;
+  int load_epoch;
+  logic quiesce_hold;
+  longint beats_taken;
+  longint hold_records_until;
+  int srst_done;
   int exp_tag_drops;
   int tag_drops;
   int errors;
@@ -141,6 +172,7 @@ module ym_ingress_tb;
           rec_t r;
           n = $fscanf(fd, "%d %d %d %d %d %d %d %d %d", r.tag, r.desc_err, r.g, r.qm, r.num_cb,
                       r.num_lo, r.e_lo, r.e_hi, r.scale);
+          r.epoch = load_epoch;
           rec_q.push_back(r);
         end
         "P": begin
@@ -160,24 +192,31 @@ module ym_ingress_tb;
           c = '0;
           n = $fscanf(fd, "%d %d %d %d %d %d %d %d %d", c.cb_idx, c.num_cb, c.cb_last, c.bg2, c.zc,
                       c.kprime, c.ncb, c.k0, c.e);
-          cb_q.push_back(c);
+          cb_q.push_back('{ctx: c, epoch: load_epoch});
         end
         "X": begin
           blk_exp_t x;
           int nwords;
           n = $fscanf(fd, "%d %h %d %d", x.cb_idx, x.rx_map, x.kfinal, nwords);
+          x.epoch = load_epoch;
           blk_q.push_back(x);
         end
         "W": begin
           ym_word_t w;
           n = $fscanf(fd, "%d %d %d %d %h", w.col, w.word, w.col_last, w.blk_last, w.data);
-          word_q.push_back(w);
+          word_q.push_back('{word: w, epoch: load_epoch});
         end
         "E": begin
           ym_tb_done_t d;
           d = '0;
           n = $fscanf(fd, "%d %d", d.tag, d.err);
-          done_q.push_back(d);
+          done_q.push_back('{done: d, epoch: load_epoch});
+        end
+        "R": begin
+          srst_t r;
+          n = $fscanf(fd, "%d %d %d", r.at_beat, r.cut_end, r.hold_records);
+          srst_q.push_back(r);
+          load_epoch++;
         end
         "Z": n = $fscanf(fd, "%d", exp_tag_drops);
         default: $fatal(1, "bad vector record %s", kind);
@@ -192,21 +231,29 @@ module ym_ingress_tb;
     return ($urandom_range(99) < pct);
   endfunction
 
-  // Transport-block record driver
-  initial begin
-    tb_ing_valid = 1'b0;
-    tb_ing = '0;
-    wait (rst_n);
-    @(posedge clk);
-    while (rec_q.size() != 0) begin
-      rec_t r;
-      r = rec_q.pop_front();
-      while (chance(stall_pct)) begin
+  // Drop what a soft reset ends; every queue is in epoch order
+  function automatic void flush_records();
+    while (rec_q.size() != 0 && rec_q[0].epoch < epoch) void'(rec_q.pop_front());
+  endfunction
+
+  // Transport-block record driver; a soft reset drops what was not taken
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tb_ing_valid <= 1'b0;
+      tb_ing <= '0;
+    end else begin
+      if (srst_clear) begin
+        flush_records();
         tb_ing_valid <= 1'b0;
-        @(posedge clk);
+      end else if (tb_ing_valid && tb_ing_ready) begin
+        void'(rec_q.pop_front());
+        tb_ing_valid <= 1'b0;
       end
-      begin
+      if ((srst_clear || !tb_ing_valid || tb_ing_ready) && rec_q.size() != 0 && rec_q[0].epoch <= epoch && beats_taken >= hold_records_until &&
+          (srst_clear || !chance(stall_pct))) begin
+        rec_t r;
         ym_tb_ctx_t t;
+        r = rec_q[0];
         t = '0;
         t.job.tag = r.tag;
         t.job.g = r.g;
@@ -218,11 +265,9 @@ module ym_ingress_tb;
         t.e_lo = r.e_lo;
         t.e_hi = r.e_hi;
         tb_ing <= t;
+        tb_ing_valid <= 1'b1;
       end
-      tb_ing_valid <= 1'b1;
-      do @(posedge clk); while (!tb_ing_ready);
     end
-    tb_ing_valid <= 1'b0;
   end
 
   // Demapper stream
@@ -250,21 +295,24 @@ module ym_ingress_tb;
   end
 
   // Code-block context driver
-  initial begin
-    cb_valid = 1'b0;
-    cb = '0;
-    wait (rst_n);
-    @(posedge clk);
-    while (cb_q.size() != 0) begin
-      while (chance(stall_pct)) begin
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cb_valid <= 1'b0;
+      cb <= '0;
+    end else begin
+      if (srst_clear) begin
+        while (cb_q.size() != 0 && cb_q[0].epoch < epoch) void'(cb_q.pop_front());
         cb_valid <= 1'b0;
-        @(posedge clk);
+      end else if (cb_valid && cb_ready) begin
+        void'(cb_q.pop_front());
+        cb_valid <= 1'b0;
       end
-      cb <= cb_q.pop_front();
-      cb_valid <= 1'b1;
-      do @(posedge clk); while (!cb_ready);
+      if ((srst_clear || !cb_valid || cb_ready) && (srst_clear || !quiesce_hold) && cb_q.size() != 0 &&
+          cb_q[0].epoch <= epoch && !chance(stall_pct)) begin
+        cb <= cb_q[0].ctx;
+        cb_valid <= 1'b1;
+      end
     end
-    cb_valid <= 1'b0;
   end
 
   // Sinks with random backpressure
@@ -279,6 +327,7 @@ module ym_ingress_tb;
     if (rst_n) begin
       cycle <= cycle + 1;
       if (tag_drop) tag_drops <= tag_drops + 1;
+      if (s_tvalid && s_tready) beats_taken <= beats_taken + 1;
 
       if (blk_valid && blk_ready) begin
         blk_exp_t x;
@@ -303,7 +352,8 @@ module ym_ingress_tb;
           $error("unexpected drain word");
           errors++;
         end else begin
-          w = word_q.pop_front();
+          w = word_q[0].word;
+          void'(word_q.pop_front());
           if (word !== w) begin
             $error("word %0d (col %0d word %0d): got col %0d word %0d last %b%b data %h, expected %h",
                    words_seen, w.col, w.word, word.col, word.word, word.col_last, word.blk_last,
@@ -324,7 +374,8 @@ module ym_ingress_tb;
           $error("unexpected ing_done");
           errors++;
         end else begin
-          d = done_q.pop_front();
+          d = done_q[0].done;
+          void'(done_q.pop_front());
           if (done.tag != d.tag || done.err != d.err) begin
             $error("ing_done tag %h err %0d, expected %h %0d", done.tag, done.err, d.tag, d.err);
             errors++;
@@ -335,7 +386,104 @@ module ym_ingress_tb;
                  done.err, cycle);
       end
 
+      // Outcomes of the jobs a soft reset cuts are never seen
+      if (srst_clear) begin
+        while (blk_q.size() != 0 && blk_q[0].epoch < epoch) void'(blk_q.pop_front());
+        while (word_q.size() != 0 && word_q[0].epoch < epoch) void'(word_q.pop_front());
+        while (done_q.size() != 0 && done_q[0].epoch < epoch) void'(done_q.pop_front());
+      end
+
       if (errors > 20) $fatal(1, "too many errors");
+    end
+  end
+
+  // Soft-reset sequencer: quiesce right after the given beat, clear for one cycle
+  typedef enum int {
+    SR_IDLE,
+    SR_QUIESCE,
+    SR_CLEAR,
+    SR_FIRST,
+    SR_DROP
+  } sr_state_t;
+
+  sr_state_t sr_state;
+  int sr_wait;
+  srst_t sr_cur;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sr_state <= SR_IDLE;
+      srst_quiesce <= 1'b0;
+      srst_clear <= 1'b0;
+      quiesce_hold <= 1'b0;
+    end else begin
+      case (sr_state)
+        SR_IDLE: begin
+          if (srst_q.size() != 0 && beats_taken + longint'(s_tvalid && s_tready) >= srst_q[0].at_beat) begin
+            sr_cur = srst_q.pop_front();
+            srst_quiesce <= 1'b1;
+            quiesce_hold <= 1'b1;
+            sr_wait = $urandom_range(2, 24);
+            sr_state <= SR_QUIESCE;
+            $display("soft reset after beat %0d at cycle %0d", beats_taken + 1, cycle);
+          end
+        end
+        SR_QUIESCE: begin
+          if (sr_wait == 0) begin
+            srst_clear <= 1'b1;
+            epoch++;
+            hold_records_until = (sr_cur.hold_records != 0) ? sr_cur.cut_end : 0;
+            sr_state <= SR_CLEAR;
+          end else begin
+            sr_wait--;
+          end
+        end
+        SR_CLEAR: begin
+          srst_clear <= 1'b0;
+          srst_quiesce <= 1'b0;
+          quiesce_hold <= 1'b0;
+          sr_state <= SR_FIRST;
+        end
+        SR_FIRST: begin
+          // The first cycle after the clear serves the stream and the record port
+          if (s_tvalid && !s_tready && beats_taken < sr_cur.cut_end) begin
+            $error("beat of the cut packet not taken in the first cycle after the soft reset");
+            errors++;
+          end
+          if (tb_ing_valid && !tb_ing_ready) begin
+            $error("record not taken in the first cycle after the soft reset");
+            errors++;
+          end
+          sr_wait = 5000;
+          sr_state <= SR_DROP;
+        end
+        default: begin
+          if (beats_taken >= sr_cur.cut_end) begin
+            hold_records_until = 0;
+            srst_done++;
+            sr_state <= SR_IDLE;
+          end else if (sr_wait == 0) begin
+            $error("cut packet not dropped without a record (%0d of %0d beats)", beats_taken,
+                   sr_cur.cut_end);
+            errors++;
+            hold_records_until = 0;
+            srst_done++;
+            sr_state <= SR_IDLE;
+          end else begin
+            sr_wait--;
+          end
+        end
+      endcase
+
+      // Nothing is accepted while the soft reset runs
+      if ((srst_quiesce || srst_clear) && s_tvalid && s_tready) begin
+        $error("beat accepted during the soft reset");
+        errors++;
+      end
+      if ((srst_quiesce || srst_clear) && tb_ing_valid && tb_ing_ready) begin
+        $error("record accepted during the soft reset");
+        errors++;
+      end
     end
   end
 
@@ -350,6 +498,11 @@ module ym_ingress_tb;
     dones_seen = 0;
     tag_drops = 0;
     tp_blocks = 0;
+    epoch = 0;
+    load_epoch = 0;
+    beats_taken = 0;
+    hold_records_until = 0;
+    srst_done = 0;
     load_vectors({path, "/vectors.txt"});
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -359,13 +512,19 @@ module ym_ingress_tb;
     $display("throughput job: %0d cycles for 8 blocks, %0d per block", tp_last - tp_first,
              (tp_last - tp_first) / 8);
     stall_pct = 30;
-    wait (word_q.size() == 0 && done_q.size() == 0 && blk_q.size() == 0);
+    wait (word_q.size() == 0 && done_q.size() == 0 && blk_q.size() == 0 && srst_q.size() == 0 &&
+          beat_q.size() == 0 && sr_state == SR_IDLE);
     repeat (20) @(posedge clk);
     if (tag_drops != exp_tag_drops) begin
       $error("tag drops %0d, expected %0d", tag_drops, exp_tag_drops);
       errors++;
     end
+    if (srst_done != load_epoch) begin
+      $error("%0d of %0d soft resets ran", srst_done, load_epoch);
+      errors++;
+    end
     if (errors != 0) $fatal(1, "%0d errors", errors);
+    $display("%0d soft resets", srst_done);
     $display("%0d words, %0d blocks, %0d transport blocks checked", words_seen, blks_seen, dones_seen);
     $display("PASS ym_ingress");
     $finish;
