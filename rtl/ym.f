@@ -19,7 +19,6 @@ rtl/front/ym_ingress.sv
 rtl/front/ym_rrec_colmap.sv
 rtl/front/ym_rrec_drain.sv
 rtl/front/ym_rrec.sv
-rtl/front/ym_harq.sv
 rtl/front/ym_chbuf.sv
 rtl/dec/ym_shift.sv
 rtl/dec/ym_crc_wide.sv
@@ -28,5 +27,14 @@ rtl/dec/ym_cnu.sv
 rtl/dec/ym_app.sv
 rtl/dec/ym_term.sv
 rtl/dec/ym_dec.sv
+rtl/front/ym_harq_unpack.sv
+rtl/front/ym_harq_pack.sv
+rtl/front/ym_harq_comb.sv
+rtl/front/ym_harq_rd.sv
+rtl/front/ym_harq_wr.sv
+rtl/front/ym_harq.sv
+rtl/out/ym_crc_tb.sv
+rtl/out/ym_out_pack.sv
+rtl/out/ym_out_wr.sv
 rtl/out/ym_out.sv
 rtl/ym_top.sv

@@ -1,4 +1,5 @@
 -f rtl/ym.f
+-f rtl/lib/macros/models.f
 dv/tb/ym_tb_pkg.sv
 dv/tb/ym_tb_axi_mem.sv
 dv/tb/ym_tb_axil_drv.sv
