@@ -386,4 +386,16 @@ module ym_front_order
     || 2'(u_dut.u_srst.state_r) != SRST_CLEAR
     || (u_dut.u_fetch.pending_r == '0 && !arvalid && u_dut.u_cmpl.writes_r == '0 && !cmpl_awvalid));
 
+
+  // Reachability of the watched completion behind another one
+  logic behind_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || srst_clear) behind_r <= 1'b0;
+    else if (watch_accept && inflight_r != '0) behind_r <= 1'b1;
+  end
+
+  c_watch_done: cover property (@(posedge i_clk) armed_r && i_rst_n && behind_r
+    && watch_state_r == 2'd2);
+
 endmodule

@@ -157,12 +157,10 @@ module ym_cmpl
   logic [W_CNT_W-1:0] w_fifo_count;
   logic [AXI_DATA_W:0] w_fifo_out;
 
-  logic event_done_r;
-  logic event_werr_r;
-  logic event_desc_r;
-  logic event_len_r;
-  logic event_harq_r;
-  logic event_out_r;
+  logic [3:0] issued_flags;
+  logic [3:0] posted_flags;
+  logic flags_ready;
+  logic flags_valid;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -340,20 +338,7 @@ module ym_cmpl
       awvalid_r <= 1'b0;
       awaddr_r <= '0;
       rslot_r <= 1'b0;
-      event_done_r <= 1'b0;
-      event_werr_r <= 1'b0;
-      event_desc_r <= 1'b0;
-      event_len_r <= 1'b0;
-      event_harq_r <= 1'b0;
-      event_out_r <= 1'b0;
     end else begin
-      event_done_r <= response;
-      event_werr_r <= response && (i_cmpl_bresp != AXI_RESP_OKAY);
-      event_desc_r <= issue && info.desc_err;
-      event_len_r <= issue && !info.desc_err && ing_done.err;
-      event_harq_r <= issue && !info.desc_err && harq_done.err;
-      event_out_r <= issue && !info.desc_err && out_done.err;
-
       if (issue) begin
         awvalid_r <= 1'b1;
         awaddr_r <= i_cmpl_base + {40'd0, iidx_r, 8'd0};
@@ -369,6 +354,29 @@ module ym_cmpl
       if (response) prod_r <= ring_next(prod_r, i_cmpl_size);
     end
   end
+
+  // Hold the error flags of each issued entry until CMPL_PROD passes it
+  assign issued_flags = {info.desc_err, !info.desc_err && ing_done.err,
+                         !info.desc_err && harq_done.err, !info.desc_err && out_done.err};
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // The write count already bounds this queue, so its occupancy is not needed
+  ym_fifo #(
+    .WIDTH(4),
+    .DEPTH(MAX_WRITES)
+  ) u_flags_fifo (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_clr(i_srst_clear),
+    .i_valid(issue),
+    .o_ready(flags_ready),
+    .i_data(issued_flags),
+    .o_valid(flags_valid),
+    .i_ready(response),
+    .o_data(posted_flags),
+    .o_count()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Walk the four beats of the entry, reading status words one cycle ahead
   assign gen_step = job_busy_r && (32'(w_fifo_count) + 32'(gen_valid_r) < W_DEPTH);
@@ -456,12 +464,13 @@ module ym_cmpl
   assign o_cmpl_bready = up_r;
 
   assign o_cmpl_prod = prod_r;
-  assign o_done_event = event_done_r;
-  assign o_write_err_event = event_werr_r;
-  assign o_desc_err_event = event_desc_r;
-  assign o_len_err_event = event_len_r;
-  assign o_harq_err_event = event_harq_r;
-  assign o_out_err_event = event_out_r;
+  // Report events in the cycle CMPL_PROD advances
+  assign o_done_event = response;
+  assign o_write_err_event = response && (i_cmpl_bresp != AXI_RESP_OKAY);
+  assign o_desc_err_event = response && posted_flags[3];
+  assign o_len_err_event = response && posted_flags[2];
+  assign o_harq_err_event = response && posted_flags[1];
+  assign o_out_err_event = response && posted_flags[0];
   assign o_idle = !awvalid_r && !job_busy_r && !gen_valid_r && !o_cmpl_wvalid && (writes_r == '0);
   assign o_tb_count = info_count;
 
@@ -476,7 +485,9 @@ module ym_cmpl
   a_w_room: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     gen_valid_r |-> w_fifo_ready);
   a_no_stray_response: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    response |-> writes_r != '0);
+    response |-> writes_r != '0 && flags_valid);
+  a_flags_room: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    issue |-> flags_ready);
   a_reports_fit: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_ing_done_valid |-> ing_fifo_ready) and (i_harq_done_valid |-> harq_fifo_ready)
       and (i_out_done_valid |-> out_fifo_ready));

@@ -389,7 +389,7 @@ module ym_front
              || derive_busy || tb_valid || (tb_count != '0) || !cmpl_idle;
 
 `ifndef SYNTHESIS
-  // Count accepted descriptors and issued completions; reset both where a soft reset drops jobs
+  // Count accepted descriptors and issued completions, both dropped by a soft reset
   logic [31:0] accepted_r;
   logic [31:0] completed_r;
   logic front_empty;
@@ -410,19 +410,18 @@ module ym_front
       end
       if (u_cmpl.issue) begin
         completed_r <= completed_r + 1'b1;
-        if (accepted_queue.size() == 0) begin
-          $error("completion issued with no accepted descriptor");
-        end else begin
-          if (accepted_queue[0].tag != u_cmpl.info.tag
-              || accepted_queue[0].cookie != u_cmpl.info.cookie) begin
-            $error("completion out of order: tag %h cookie %h, expected tag %h cookie %h",
-                   u_cmpl.info.tag, u_cmpl.info.cookie, accepted_queue[0].tag,
-                   accepted_queue[0].cookie);
-          end
-          void'(accepted_queue.pop_front());
-        end
+        if (accepted_queue.size() != 0) void'(accepted_queue.pop_front());
       end
     end
+  end
+
+  // Compare each issued completion with the oldest accepted descriptor
+  logic issue_in_order;
+
+  always_comb begin
+    issue_in_order = accepted_queue.size() != 0
+                  && accepted_queue[0].tag == u_cmpl.info.tag
+                  && accepted_queue[0].cookie == u_cmpl.info.cookie;
   end
 
   assign front_empty = !job_valid && !derive_busy && !tb_valid && (tb_count == '0);
@@ -431,6 +430,8 @@ module ym_front
     completed_r <= accepted_r);
   a_complete_all: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     front_empty |-> completed_r == accepted_r);
+  a_complete_in_order: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    u_cmpl.issue |-> issue_in_order);
   a_fork_fits: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     fork_go |-> ing_fifo_ready && harq_fifo_ready && out_fifo_ready && info_ready);
   a_tb_ing_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)

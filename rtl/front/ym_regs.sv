@@ -103,11 +103,9 @@ module ym_regs
     return value != '0 && value <= 32'(RING_MAX);
   endfunction
 
-  // Add up to two events with saturation
+  // Add up to two events, wrapping at 32 bits
   function automatic logic [31:0] count_add(input logic [31:0] value, input logic [1:0] step);
-    logic [32:0] sum;
-    sum = {1'b0, value} + 33'(step);
-    return sum[32] ? 32'hFFFF_FFFF : sum[31:0];
+    return value + 32'(step);
   endfunction
 
   logic up_r;
@@ -195,7 +193,7 @@ module ym_regs
   // Collect counter events
   always_comb begin
     count_step[CNT_ERR_TAG] = {1'b0, i_tag_drop};
-    count_step[CNT_ERR_DESC] = 2'(i_desc_err_event) + 2'(i_halt_event);
+    count_step[CNT_ERR_DESC] = {1'b0, i_desc_err_event};
     count_step[CNT_ERR_LENGTH] = {1'b0, i_len_err_event};
     count_step[CNT_ERR_HARQ] = {1'b0, i_harq_err_event};
     count_step[CNT_ERR_WRITE] = 2'(i_out_err_event) + 2'(i_cmpl_write_err);
@@ -221,7 +219,7 @@ module ym_regs
     end else begin
       irq_status_r <= (irq_status_r & ~irq_clear) | irq_set;
       if (i_cmpl_write_err) write_err_r <= 1'b1;
-      else if (do_write && waddr == REG_STATUS && wstrb[0] && wdata[3]) write_err_r <= 1'b0;
+      else if (i_srst_clear) write_err_r <= 1'b0;
 
       for (int c = 0; c < NUM_COUNTERS; c++) begin
         if (do_write && waddr == counter_addr(c)) begin

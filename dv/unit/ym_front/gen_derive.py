@@ -109,9 +109,13 @@ def legal_tbs(rng, bg2):
     return 8
 
 
-def make_descriptor(rng, compand_ok):
+def make_descriptor(rng, compand_ok, z_max=384):
     bg2 = rng.random() < 0.5
     tbs = legal_tbs(rng, bg2)
+    if z_max < 384 and rng.random() < 0.6:
+        # Keep K' within the smallest Kb times Z_MAX so that the job stays legal
+        kb = 6 if bg2 else 22
+        tbs = 8 * rng.randint(1, max(1, (kb * z_max - 24) // 8))
     qm = rng.choice([1, 2, 4, 6, 8])
     nl = rng.randint(1, 4)
     b = tbs + (24 if tbs > 3824 else 16)
@@ -134,6 +138,42 @@ def make_descriptor(rng, compand_ok):
         "harq_addr": rng.randint(0, (1 << 58) - 1) * 64,
         "cookie": rng.randint(0, (1 << 64) - 1),
     }
+
+
+def lift_sizes():
+    return sorted(z for sizes in getZarray() for z in sizes)
+
+
+def single_block_zc(tbs, bg2):
+    """Zc of a one-block transport block, or None when it needs several blocks."""
+    b = tbs + (24 if tbs > 3824 else 16)
+    if b > (3840 if bg2 else 8448):
+        return None
+    if not bg2:
+        kb = 22
+    else:
+        kb = 10 if b > 640 else 9 if b > 560 else 8 if b > 192 else 6
+    return min(z for z in lift_sizes() if kb * z >= b)
+
+
+def sweep_descriptors(rng, compand_ok):
+    """One single-block descriptor for every lifting size that each graph can reach."""
+    found = {}
+    for bg2 in (0, 1):
+        for tbs in range(8, 8449, 8):
+            zc = single_block_zc(tbs, bg2)
+            if zc is not None:
+                found.setdefault((bg2, zc), []).append(tbs)
+    sweep = []
+    for bg2 in (0, 1):
+        for zc in lift_sizes():
+            if (bg2, zc) not in found:
+                continue
+            d = make_descriptor(rng, compand_ok)
+            d["bg2"] = bg2
+            d["tbs"] = rng.choice(found[(bg2, zc)])
+            sweep.append((d, zc))
+    return sweep
 
 
 def make_illegal(rng, d, z_max):
@@ -233,20 +273,32 @@ def main():
 
     rng = random.Random(args.seed)
     os.makedirs(args.out, exist_ok=True)
+    sweep = sweep_descriptors(rng, bool(args.compand))
+    assert len(sweep) <= args.count
+    covered = {0: set(), 1: set()}
     legal = 0
     with open(os.path.join(args.out, "desc.hex"), "w") as desc_file, \
          open(os.path.join(args.out, "expect.hex"), "w") as expect_file:
         for index in range(args.count):
-            d = make_descriptor(rng, bool(args.compand))
-            if rng.random() < 0.3:
-                d = make_illegal(rng, d, args.zmax)
+            if index < len(sweep):
+                d, zc = sweep[index]
+            else:
+                d = make_descriptor(rng, bool(args.compand), args.zmax)
+                if rng.random() < 0.3:
+                    d = make_illegal(rng, d, args.zmax)
             r = derive(d, args.zmax, bool(args.compand))
-            legal += r is not None
+            if index < len(sweep):
+                assert (r is None) == (zc > args.zmax), (d, zc)
+                assert r is None or r["zc"] == zc, (r, zc)
+            if r is not None:
+                legal += 1
+                covered[d["bg2"]].add(r["zc"])
             desc_file.write(f"{pack_descriptor(d):0128x}\n")
             expect_file.write(f"{pack_expect(r):032x}\n")
             if (index + 1) % 200 == 0:
                 print(f"gen_derive: {index + 1} descriptors")
     print(f"gen_derive: {args.count} descriptors, {legal} legal, {args.count - legal} illegal")
+    print(f"gen_derive: lifting sizes covered, {len(covered[0])} for BG1, {len(covered[1])} for BG2")
     return 0
 
 

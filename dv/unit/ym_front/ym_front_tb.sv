@@ -6,6 +6,8 @@ module ym_front_tb;
   parameter int unsigned Z_MAX = 384;
   parameter bit HARQ_COMPAND = 1'b1;
   parameter int NUM_DESC = 500;
+  parameter string NAME = "ym_front";
+  parameter bit STANDALONE = 1'b1;
 
   localparam longint unsigned DESC_BASE = 64'h0000_0012_3456_0000;
   localparam int DESC_RING = 64;
@@ -169,6 +171,7 @@ module ym_front_tb;
   logic [7:0] cb_status_vec [NUM_DESC][MAX_CB];
 
   int errors = 0;
+  bit done = 1'b0;
   int bp_host = 20;
   int bp_unit = 30;
   int lat_max = 150;
@@ -254,6 +257,7 @@ module ym_front_tb;
   int cmpl_written = 0;
   int sw_cmpl_cons = 0;
   int sw_consumed = 0;
+  int bresp_err_countdown = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -295,10 +299,17 @@ module ym_front_tb;
       if ((!c_bvalid || c_bready) && b_q.size() != 0 && b_q[0] <= cycle) begin
         c_bvalid <= 1'b1;
         c_bresp <= AXI_RESP_OKAY;
+        if (bresp_err_countdown > 0) begin
+          bresp_err_countdown--;
+          if (bresp_err_countdown == 0) c_bresp <= AXI_RESP_SLVERR;
+        end
         void'(b_q.pop_front());
       end
     end
   end
+
+  // Lifting sizes met in legal records, per graph
+  bit zc_seen [2][512];
 
   // Check a transport-block record against the vectors
   task automatic check_tb(input string name, input ym_tb_ctx_t rec, input int k);
@@ -310,6 +321,7 @@ module ym_front_tb;
     end
     v = era_vec[k];
     e = expect_vec[v];
+    if (!e.desc_err) zc_seen[desc_vec[v][16]][e.zc] = 1'b1;
     if (rec.job != spec_job(desc_vec[v])) fail($sformatf("%s: job fields of vector %0d", name, v));
     if (rec.desc_err != e.desc_err || rec.num_cb != e.num_cb || rec.kprime != e.kprime
         || rec.zc != e.zc || rec.ils != e.ils || rec.ncb != e.ncb || rec.k0 != e.k0
@@ -840,6 +852,88 @@ module ym_front_tb;
     expect_reg(REG_CMPL_CONS, 0, "soft reset clears CMPL_CONS");
   endtask
 
+  // A completion write with an error response still advances CMPL_PROD
+  task automatic completion_write_error();
+    logic [31:0] data;
+    int first;
+    int out_errors;
+    $display("ym_front_tb: completion write error");
+    soft_reset();
+    axil_write(REG_IRQ_STATUS, 32'hF);
+    axil_write(REG_ERR_WRITE, 32'h0);
+    axil_write(REG_IRQ_ENABLE, 32'h1 << IRQ_CMPL_WRITE_ERR);
+    expect_reg(REG_STATUS, 32'h0, "no write error before the test");
+    first = 96;
+    bresp_err_countdown = 3;
+    submit(first, 6);
+    drain(6);
+    repeat (5) @(posedge clk);
+    if (bresp_err_countdown != 0) fail("error response not sent");
+    expect_reg(REG_CMPL_PROD, 6 % CMPL_RING, "CMPL_PROD advances past the failed write");
+    axil_read(REG_STATUS, data);
+    if (data[3] !== 1'b1) fail("STATUS.CMPL_WRITE_ERR not set");
+    axil_read(REG_IRQ_STATUS, data);
+    if (data[IRQ_CMPL_WRITE_ERR] !== 1'b1) fail("IRQ_STATUS.CMPL_WRITE_ERR not set");
+    if (!irq) fail("interrupt not raised for a completion write error");
+    out_errors = 0;
+    for (int k = 0; k < 6; k++) begin
+      if (!expect_vec[first + k].desc_err) out_errors += out_err_vec[first + k];
+    end
+    expect_reg(REG_ERR_WRITE, 32'(1 + out_errors), "ERR_WRITE counts the completion write error");
+
+    // The status bit is read-only and sticky, the interrupt cause is W1C
+    axil_write(REG_STATUS, 32'hFFFF_FFFF);
+    axil_read(REG_STATUS, data);
+    if (data[3] !== 1'b1) fail("STATUS.CMPL_WRITE_ERR cleared by a write");
+    axil_write(REG_IRQ_STATUS, 32'h1 << IRQ_CMPL_WRITE_ERR);
+    axil_read(REG_IRQ_STATUS, data);
+    if (data[IRQ_CMPL_WRITE_ERR] !== 1'b0) fail("IRQ_STATUS.CMPL_WRITE_ERR not cleared");
+    @(posedge clk);
+    if (irq) fail("interrupt not cleared");
+    axil_read(REG_STATUS, data);
+    if (data[3] !== 1'b1) fail("STATUS.CMPL_WRITE_ERR not sticky");
+
+    // A soft reset clears it
+    soft_reset();
+    expect_reg(REG_STATUS, 32'h0, "soft reset clears STATUS.CMPL_WRITE_ERR");
+    axil_write(REG_IRQ_ENABLE, 32'h0);
+    axil_write(REG_IRQ_STATUS, 32'hF);
+  endtask
+
+  // Every lifting size up to Z_MAX that a graph can select was derived
+  task automatic check_zc_coverage();
+    int expected [2];
+    int seen [2];
+    for (int g = 0; g < 2; g++) begin
+      expected[g] = 0;
+      seen[g] = 0;
+      for (int ils = 0; ils < 8; ils++) begin
+        for (int zc = int'(set_base(3'(ils))); zc <= int'(ZC_LIMIT); zc = 2 * zc) begin
+          // No K' of BG2 (a multiple of 8, at least 24) selects these sizes
+          if (zc <= int'(Z_MAX) && !(g == 1 && zc inside {2, 3, 5, 9, 13})) begin
+            expected[g]++;
+            if (zc_seen[g][zc]) seen[g]++;
+            else fail($sformatf("lifting size %0d of BG%0d never derived", zc, g + 1));
+          end
+        end
+      end
+    end
+    $display("ym_front_tb: lifting sizes derived, BG1 %0d of %0d, BG2 %0d of %0d", seen[0],
+             expected[0], seen[1], expected[1]);
+  endtask
+
+  // CMPL_PROD and IRQ_STATUS.CMPL change in the same cycle
+  logic [15:0] prod_seen;
+  always @(posedge clk) begin
+    if (!rst_n || srst_clear) begin
+      prod_seen <= '0;
+    end else begin
+      prod_seen <= u_dut.cmpl_prod;
+      if (u_dut.cmpl_prod != prod_seen && !u_dut.u_regs.irq_status_r[IRQ_CMPL])
+        fail("IRQ_STATUS.CMPL not set in the cycle CMPL_PROD advances");
+    end
+  end
+
   // Main sequence
   initial begin
     string dir;
@@ -855,7 +949,8 @@ module ym_front_tb;
     s_rready = 0;
 
     // Generate the vectors with py3gpp
-    dir = "build/unit/ym_front/vectors";
+    if (!$value$plusargs("vec_dir=%s", dir)) dir = {"build/unit/", NAME};
+    dir = $sformatf("%s/vectors_z%0d", dir, Z_MAX);
     cmd = $sformatf("python3 dv/unit/ym_front/gen_derive.py --count %0d --seed %0d --zmax %0d --compand %0d --out %s",
                     NUM_DESC, $urandom_range(1000), Z_MAX, HARQ_COMPAND, dir);
     $display("ym_front_tb: %s", cmd);
@@ -916,6 +1011,7 @@ module ym_front_tb;
     if (data[2] != 1'b1) fail("ring halt not reported");
     axil_read(REG_IRQ_STATUS, data);
     if (data[IRQ_RING_HALT] != 1'b1) fail("ring-halt interrupt cause");
+    expect_reg(REG_ERR_DESC, 32'(exp_desc_err), "ring halt does not count in ERR_DESC");
     axil_write(REG_IRQ_STATUS, 32'hF);
     read_err_addr.delete();
     soft_reset();
@@ -940,9 +1036,16 @@ module ym_front_tb;
     drain(40);
     $display("ym_front_tb: %0d completions after the soft reset", era_cmpl);
 
-    if (errors == 0) $display("PASS ym_front");
-    else $error("ym_front: %0d errors", errors);
-    $finish;
+    completion_write_error();
+    check_zc_coverage();
+
+    if (errors == 0) $display("ym_front_tb: Z_MAX %0d passed", Z_MAX);
+    else $error("ym_front_tb: Z_MAX %0d, %0d errors", Z_MAX, errors);
+    done = 1'b1;
+    if (STANDALONE) begin
+      if (errors == 0) $display("PASS %s", NAME);
+      $finish;
+    end
   end
 
 endmodule
