@@ -405,6 +405,12 @@ class CaseBuilder:
         # Registers at the end of the case
         num = len(self.jobs)
         tag_drops = sum(j.wrong_tags for j in self.jobs)
+
+        # In interrupt mode the testbench clears every cause it reads, so only
+        # the counter tells whether a packet was dropped
+        irq_mask = (1 << regs.IRQ_RING_HALT) | (1 << regs.IRQ_CMPL_WRITE_ERR)
+        if not int(cfg["irq_enable"]) & (1 << regs.IRQ_CMPL):
+            irq_mask |= 1 << regs.IRQ_TAG_DROP
         expect = [
             (regs.ID, regs.ID_VALUE, 0xFFFFFFFF),
             (regs.VERSION, regs.VERSION_VALUE, 0xFFFFFFFF),
@@ -416,8 +422,7 @@ class CaseBuilder:
             (regs.ERR_HARQ, 0, 0xFFFFFFFF),
             (regs.ERR_WRITE, 0, 0xFFFFFFFF),
             (regs.STATUS, 0, 0xC),
-            (regs.IRQ_STATUS, int(tag_drops > 0) << regs.IRQ_TAG_DROP,
-             (1 << regs.IRQ_TAG_DROP) | (1 << regs.IRQ_RING_HALT) | (1 << regs.IRQ_CMPL_WRITE_ERR)),
+            (regs.IRQ_STATUS, (int(tag_drops > 0) << regs.IRQ_TAG_DROP) & irq_mask, irq_mask),
         ]
         (out / "expect_regs.txt").write_text(
             "".join(f"{addr:03x} {value:08x} {mask:08x}\n" for addr, value, mask in expect))
