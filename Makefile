@@ -90,3 +90,27 @@ ci:
 	$(MAKE) --no-print-directory lint
 	$(MAKE) --no-print-directory elab
 	$(MAKE) --no-print-directory test
+
+# Formal proofs; an undecided proof fails
+.PHONY: formal
+formal:
+	@mkdir -p $(BUILD)/formal
+	@fail=0; for job in $$(cat formal/jobs.txt); do \
+	  name=$$(basename $$job .sby); echo "formal: $$name"; \
+	  if sby -f --prefix $(BUILD)/formal/$$name $$job > $(BUILD)/formal/$$name.log 2>&1 \
+	     && grep -q "DONE (PASS" $(BUILD)/formal/$$name.log \
+	     && ! grep -qE "DONE \((FAIL|ERROR|UNKNOWN|TIMEOUT)" $(BUILD)/formal/$$name.log; then echo "formal: $$name PASS"; \
+	  else echo "formal: $$name FAIL"; tail -n 5 $(BUILD)/formal/$$name.log; fail=$$((fail+1)); fi; \
+	done; [ $$fail -eq 0 ]
+
+# Protocol models of the HARQ buffer, run outside continuous integration
+.PHONY: model
+model:
+	@mkdir -p $(BUILD)/model
+	@for m in harq_msg harq_pipe; do \
+	  echo "model: $$m"; \
+	  rumur --deadlock-detection $$( [ $$m = harq_msg ] && echo stuck || echo stuttering ) model/$$m.m -o $(BUILD)/model/$$m.c \
+	  && cc -O2 -mcx16 -o $(BUILD)/model/$$m $(BUILD)/model/$$m.c -lpthread \
+	  && $(BUILD)/model/$$m > $(BUILD)/model/$$m.log 2>&1; \
+	  tail -n 3 $(BUILD)/model/$$m.log; grep -q "No error found" $(BUILD)/model/$$m.log || exit 1; \
+	done

@@ -12,7 +12,7 @@ read_slang --top ym_sched_iter_prove ym_pkg.sv ym_bg_pkg.sv ym_sched.sv ym_sched
 prep -top ym_sched_iter_prove
 
 [files]
-../rtl/ym_pkg.sv
-../rtl/ym_bg_pkg.sv
-../rtl/dec/ym_sched.sv
-ym_sched_iter_prove.sv
+rtl/ym_pkg.sv
+rtl/ym_bg_pkg.sv
+rtl/dec/ym_sched.sv
+formal/ym_sched_iter_prove.sv

@@ -12,7 +12,7 @@ read_slang --top ym_shift_prove ym_pkg.sv ym_bg_pkg.sv ym_shift.sv ym_shift_prov
 prep -top ym_shift_prove
 
 [files]
-../rtl/ym_pkg.sv
-../rtl/ym_bg_pkg.sv
-../rtl/dec/ym_shift.sv
-ym_shift_prove.sv
+rtl/ym_pkg.sv
+rtl/ym_bg_pkg.sv
+rtl/dec/ym_shift.sv
+formal/ym_shift_prove.sv
