@@ -75,6 +75,8 @@ module ym_ingress_align
   logic [E_W-1:0] need_eff;
   logic blk_first_eff;
   logic work;
+  logic beat_in;
+  logic tail_only;
 
   logic [6:0] avail;
   logic [7:0] total;
@@ -110,6 +112,12 @@ module ym_ingress_align
 
   // A transport block starts only on its first beat
   assign work = active_r || (i_beat_valid && i_beat_first);
+  assign beat_in = i_beat_valid && work;
+
+  // The rest of a block can sit whole in the residue once the beat that ended
+  // it has been popped. Send it without waiting for another beat, because the
+  // packet may have ended there.
+  assign tail_only = active_r && (need_r != '0) && (E_W'(rc_r) == need_r);
 
   // Split the available LLRs
   assign avail = i_beat_count - 7'(rd_ptr_r);
@@ -118,11 +126,11 @@ module ym_ingress_align
   assign need_le_total = (need_eff <= E_W'(total));
   assign total_le_need = (E_W'(total) <= need_eff);
   assign skip = work && (need_eff == '0);
-  assign end_now = need_le_64 && need_le_total && !skip;
+  assign end_now = need_le_64 && (tail_only || need_le_total) && !skip;
   assign full_now = !end_now && !skip && (total >= 8'(LANES));
-  assign emit = i_beat_valid && work && (end_now || full_now);
+  assign emit = (beat_in || tail_only) && (end_now || full_now);
   assign out_free = !chunk_valid_r || i_chunk_ready;
-  assign advance = skip || (i_beat_valid && work && (!emit || out_free));
+  assign advance = skip || ((beat_in || tail_only) && (!emit || out_free));
 
   always_comb begin
     if (end_now || (full_now && !total_le_need)) begin
@@ -139,7 +147,7 @@ module ym_ingress_align
     else rc_nxt = 6'(total);
   end
 
-  assign pop = !skip && (7'(rd_ptr_r) + consumed == i_beat_count);
+  assign pop = i_beat_valid && !skip && (7'(rd_ptr_r) + consumed == i_beat_count);
   assign o_beat_ready = advance && pop;
 
   // Rotate the beat so that its next unused lane lands after the residue

@@ -196,12 +196,23 @@ class Writer:
         self.fh.write(f"E {tag} {err}\n")
         self.tb += 1
 
+    def fence(self):
+        """Hold later packets until every block written so far has drained."""
+        self.fh.write("Q\n")
+
     def desc_err(self):
         tag = self.rng.randint(0, 0xFFFF)
         self.fh.write(f"T {tag} 1 0 0 0 0 0 0 32\n")
         self.junk_packet(tag, self.rng.randint(1, 4))
         self.fh.write(f"E {tag} 0\n")
         self.tb += 1
+
+
+def tail_in_last_beat(g, e_last):
+    """The last block's final partial chunk lies inside the packet's last beat,
+    behind the end of the chunk before it."""
+    last_beat = g - 64 * ((g - 1) // 64)
+    return 0 < e_last % 64 < last_beat
 
 
 def pick(rng, bg2, a_lo, a_hi, lbrm):
@@ -307,6 +318,33 @@ def main():
         wr.job(pick(rng, 1, 24, 2000, False), 8, 1, 250, 3, 32, 127)
         wr.job(pick(rng, 0, 24, 2000, False), 2, 1, 300, 0, 32, 127, wrong_tag=True)
         print("soft-reset jobs written", flush=True)
+
+        # Last blocks that end inside the packet's last beat, with nothing sent
+        # after them until they have drained; graphs and lifting sizes change
+        # between consecutive transport blocks
+        for a, bg2, qm, gp, prev in ((17016, 0, 6, 3300, (7992, 1, 4, 2700)),
+                                     (8456, 0, 2, 5001, None),
+                                     (4000, 1, 4, 1200, (26976, 1, 2, 8000))):
+            if prev is not None:
+                wr.job(derive(prev[0], prev[1], 0), prev[2], 1, prev[3], 0, 32, 127)
+            p = derive(a, bg2, 0)
+            e_last = qm * -(-gp // p['c'])
+            assert tail_in_last_beat(qm * gp, e_last)
+            wr.job(p, qm, 1, gp, 0, 32, 127)
+            wr.fence()
+        for i in range(6):
+            while True:
+                bg2 = rng.randint(0, 1)
+                p = pick(rng, bg2, 24, 20000 if not bg2 else 3700, rng.random() < 0.3)
+                qm = rng.choice((1, 2, 4, 6, 8))
+                nl = rng.randint(1, 2)
+                gp = rng.randint(p['c'], max(p['c'], 4000 // qm))
+                e_last = nl * qm * -(-gp // p['c'])
+                if tail_in_last_beat(nl * qm * gp, e_last):
+                    break
+            wr.job(p, qm, nl, gp, rng.randint(0, 3), 32, 127, 'short' if i == 5 else 'exact')
+            wr.fence()
+        print("last-beat tail jobs written", flush=True)
         fh.write(f"Z {wr.tag_drops}\n")
     print(f"{wr.tb} transport blocks, {wr.tag_drops} wrong-tag packets", flush=True)
 

@@ -54,6 +54,14 @@ module ym_ingress_tb;
     int hold_records;
   } srst_t;
 
+  // Point in the stream where later packets wait for earlier blocks to drain
+  typedef struct {
+    int at_beat;
+    int words_left;
+  } fence_t;
+
+  localparam int unsigned FENCE_WAIT = 20000;
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   logic srst_quiesce = 1'b0;
@@ -95,6 +103,7 @@ module ym_ingress_tb;
   word_exp_t word_q[$];
   done_exp_t done_q[$];
   srst_t srst_q[$];
+  fence_t fence_q[$];
   int epoch;
   int load_epoch;
   logic quiesce_hold;
@@ -108,6 +117,7 @@ module ym_ingress_tb;
   int blks_seen;
   int dones_seen;
   int stall_pct;
+  int beats_sent;
   longint cycle;
   longint tp_first;
   longint tp_last;
@@ -218,11 +228,15 @@ module ym_ingress_tb;
           srst_q.push_back(r);
           load_epoch++;
         end
+        "Q": fence_q.push_back('{at_beat: beat_q.size(), words_left: word_q.size()});
         "Z": n = $fscanf(fd, "%d", exp_tag_drops);
         default: $fatal(1, "bad vector record %s", kind);
       endcase
     end
     $fclose(fd);
+
+    // Turn the words loaded before each fence into the words still queued after it
+    foreach (fence_q[i]) fence_q[i].words_left = word_q.size() - fence_q[i].words_left;
     $display("loaded %0d records, %0d beats, %0d contexts, %0d blocks, %0d words",
              rec_q.size(), beat_q.size(), cb_q.size(), blk_q.size(), word_q.size());
   endtask
@@ -270,6 +284,28 @@ module ym_ingress_tb;
     end
   end
 
+  // Hold the stream at a fence until the blocks before it have drained
+  task automatic wait_fence();
+    fence_t f;
+    int waited;
+    if (fence_q.size() == 0 || fence_q[0].at_beat != beats_sent) return;
+    f = fence_q.pop_front();
+    s_tvalid <= 1'b0;
+    waited = 0;
+    while (word_q.size() > f.words_left && waited < FENCE_WAIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (word_q.size() > f.words_left) begin
+      $error("fence at beat %0d: %0d words still queued after %0d cycles without input",
+             beats_sent, word_q.size() - f.words_left, FENCE_WAIT);
+      errors++;
+    end else begin
+      $display("fence at beat %0d: blocks drained without further input after %0d cycles",
+               beats_sent, waited);
+    end
+  endtask
+
   // Demapper stream
   initial begin
     s_tvalid = 1'b0;
@@ -280,7 +316,10 @@ module ym_ingress_tb;
     @(posedge clk);
     while (beat_q.size() != 0) begin
       beat_t b;
+
+      wait_fence();
       b = beat_q.pop_front();
+      beats_sent++;
       while (chance(stall_pct)) begin
         s_tvalid <= 1'b0;
         @(posedge clk);
@@ -292,6 +331,7 @@ module ym_ingress_tb;
       do @(posedge clk); while (!s_tready);
     end
     s_tvalid <= 1'b0;
+    wait_fence();
   end
 
   // Code-block context driver
@@ -503,6 +543,7 @@ module ym_ingress_tb;
     beats_taken = 0;
     hold_records_until = 0;
     srst_done = 0;
+    beats_sent = 0;
     load_vectors({path, "/vectors.txt"});
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
