@@ -6,6 +6,7 @@ PYTHON ?= python3
 JOBS ?= $(shell nproc)
 
 include tools/flow.mk
+include tools/synth.mk
 
 RTL_F := rtl/ym.f
 MODELS_F := rtl/lib/macros/models.f

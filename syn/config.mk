@@ -1,0 +1,45 @@
+# Layout settings for OpenROAD-flow-scripts on ASAP7
+
+SYN_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+
+export PLATFORM = asap7
+export DESIGN_NAME ?= ym_top
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+export SDC_FILE = $(SYN_DIR)ym_top.sdc
+
+# Netlist from synthesis, never resynthesized here
+export SYNTH_NETLIST_FILES ?= $(SYN_NETLIST)
+export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
+
+# Memory macros behind the RAM wrappers
+MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64 \
+         fakeram7_64x256 fakeram7_256x256
+export ADDITIONAL_LEFS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Time setup at the slow corner and hold at both. The macros have one
+# Liberty view only, which both corners take.
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION ?= 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
+export MACRO_PLACE_HALO = 2 2
+
+# Spread the pins of the wide buses over two layers in each direction and
+# three tracks apart, because at the default pitch of two tracks on one layer
+# the router leaves shorts beside the pins
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+export PLACE_PINS_ARGS = -min_distance 3 -min_distance_in_tracks
+
+# Timing repair
+export HOLD_SLACK_MARGIN ?= 5
+export SETUP_SLACK_MARGIN ?= 0
+export TNS_END_PERCENT = 100
