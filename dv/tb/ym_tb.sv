@@ -242,6 +242,8 @@ module ym_tb
   ym_tb_beat_file expect_host;
   ym_tb_beat_file expect_harq;
   ym_tb_beat_file expect_regs;
+  ym_tb_beat_file expect_harq_after_reset;
+  ym_tb_beat_file expect_harq_bursts;
   string case_dir;
   string case_name;
   longint unsigned cycle = 0;
@@ -259,7 +261,11 @@ module ym_tb
   int unsigned submitted = 0;
   int unsigned cmpl_seen = 0;
   int unsigned cmpl_index = 0;
+  int unsigned expect_completions;
+  int unsigned unsent_beats;
+  longint unsigned cmpl_hold_until;
   longint unsigned cmpl_cycles[$];
+  int unsigned harq_aw_count = 0;
 
   // Soft-reset window bookkeeping
   bit srst_watch = 0;
@@ -284,6 +290,74 @@ module ym_tb
     if (i_rst_n && i_m_axi_host_bvalid && o_m_axi_host_bready &&
         i_m_axi_host_bid == HOST_ID_CMPL)
       cmpl_cycles.push_back(cycle);
+  end
+
+  // HARQ bursts in acceptance order, per channel
+  logic [AXI_ADDR_W-1:0] harq_aw_addr[$];
+  int unsigned harq_aw_beats[$];
+  logic [AXI_ADDR_W-1:0] harq_ar_addr[$];
+  int unsigned harq_ar_beats[$];
+
+  always @(posedge i_clk) begin
+    if (!model_rst_n) begin
+      harq_aw_addr.delete();
+      harq_aw_beats.delete();
+      harq_ar_addr.delete();
+      harq_ar_beats.delete();
+    end else if (i_rst_n) begin
+      if (o_m_axi_harq_awvalid && i_m_axi_harq_awready) begin
+        harq_aw_addr.push_back(o_m_axi_harq_awaddr);
+        harq_aw_beats.push_back(int'(o_m_axi_harq_awlen) + 1);
+      end
+      if (o_m_axi_harq_arvalid && i_m_axi_harq_arready) begin
+        harq_ar_addr.push_back(o_m_axi_harq_araddr);
+        harq_ar_beats.push_back(int'(o_m_axi_harq_arlen) + 1);
+      end
+    end
+  end
+
+  // Compare the HARQ bursts with the order and cuts of the specification
+  function automatic void compare_harq_bursts(ym_tb_beat_file expected);
+    int reads;
+    int writes;
+    int errors;
+    bit write;
+    logic [AXI_ADDR_W-1:0] addr;
+    int unsigned beats;
+    reads = 0;
+    writes = 0;
+    errors = 0;
+    for (int i = 0; i < expected.size(); i++) begin
+      write = expected.mask[i][0];
+      if (write ? writes >= harq_aw_addr.size() : reads >= harq_ar_addr.size()) begin
+        note_error($sformatf("HARQ %s %0d at %h missing", write ? "write" : "read",
+                             write ? writes + 1 : reads + 1, expected.addr[i]));
+        return;
+      end
+      addr = write ? harq_aw_addr[writes] : harq_ar_addr[reads];
+      beats = write ? harq_aw_beats[writes] : harq_ar_beats[reads];
+      if (addr !== expected.addr[i] || beats != int'(expected.data[i])) begin
+        errors++;
+        if (errors <= SHOW_MISMATCHES)
+          note_error($sformatf("HARQ %s %0d: expected %h, %0d beats, seen %h, %0d beats",
+                               write ? "write" : "read", write ? writes + 1 : reads + 1,
+                               expected.addr[i], expected.data[i], addr, beats));
+      end
+      if (write) writes++;
+      else reads++;
+    end
+    if (writes != harq_aw_addr.size() || reads != harq_ar_addr.size())
+      note_error($sformatf("HARQ bursts: %0d writes and %0d reads expected, %0d and %0d seen",
+                           writes, reads, harq_aw_addr.size(), harq_ar_addr.size()));
+    $display("[tb] HARQ bursts: %0d writes and %0d reads compared, %0d differ", writes, reads,
+             errors);
+  endfunction
+
+  // HARQ write addresses accepted since the last hard reset, for the soft-reset trigger
+  always @(posedge i_clk) begin
+    if (!model_rst_n) harq_aw_count <= 0;
+    else if (i_rst_n && o_m_axi_harq_awvalid && i_m_axi_harq_awready)
+      harq_aw_count <= harq_aw_count + 1;
   end
 
   // First cycle with a ready of the stream or the register writes since the soft reset
@@ -321,6 +395,53 @@ module ym_tb
     return count < 0 ? null : file;
   endfunction
 
+  // Plusargs of the command line, or of the case's sim_args file, so that a run started without
+  // them still performs the checks the case asks for
+  string case_args[$];
+
+  function automatic void load_case_args();
+    int fd;
+    string line;
+    string words[$];
+    fd = $fopen({case_dir, "/sim_args"}, "r");
+    if (fd == 0) return;
+    while ($fgets(line, fd)) begin
+      split_words(line, words);
+      foreach (words[i]) if (words[i].len() > 1 && words[i][0] == "+") case_args.push_back(words[i]);
+    end
+    $fclose(fd);
+    if (case_args.size() != 0) $display("[tb] sim_args of the case: %0d plusargs", case_args.size());
+  endfunction
+
+  function automatic bit case_flag(string name);
+    if ($test$plusargs(name)) return 1;
+    foreach (case_args[i])
+      if (case_args[i].len() > name.len() && case_args[i].substr(1, name.len()) == name) return 1;
+    return 0;
+  endfunction
+
+  // Decimal value of +NAME=N from the command line first, then from sim_args
+  function automatic bit case_value(string name, inout longint unsigned value);
+    string prefix;
+    longint unsigned parsed;
+    if ($value$plusargs({name, "=%d"}, parsed)) begin
+      value = parsed;
+      return 1;
+    end
+    prefix = {"+", name, "="};
+    foreach (case_args[i]) begin
+      if (case_args[i].len() > prefix.len() && case_args[i].substr(0, prefix.len() - 1) == prefix) begin
+        value = parse_number(case_args[i].substr(prefix.len(), case_args[i].len() - 1));
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic bit soft_reset_requested();
+    return cfg.has("soft_reset_at_beat") || cfg.has("soft_reset_at_harq_aw");
+  endfunction
+
   // Load config.txt and every case file
   task automatic load_case();
     if (!$value$plusargs("case_dir=%s", case_dir)) setup_error("no +case_dir=DIR given");
@@ -330,6 +451,7 @@ module ym_tb
       for (int i = 0; i < case_dir.len(); i++) if (case_dir[i] == "/") slash = i;
       case_name = case_dir.substr(slash + 1, case_dir.len() - 1);
     end
+    load_case_args();
     cfg = new();
     if (!cfg.load({case_dir, "/config.txt"})) setup_error($sformatf("cannot open %s/config.txt",
                                                                       case_dir));
@@ -343,14 +465,27 @@ module ym_tb
     irq_mode = irq_enable[IRQ_CMPL];
     max_cycles = cfg.get("max_cycles", 1_000_000);
     seed = int'(cfg.get("seed", 1));
-    void'($value$plusargs("tb_seed=%d", seed));
-    perf_mode = $test$plusargs("perf");
+    begin
+      longint unsigned value;
+      value = seed;
+      void'(case_value("tb_seed", value));
+      seed = int'(value);
+    end
+    perf_mode = case_flag("perf");
     if (desc_size == 0 || desc_size > 65536 || cmpl_size == 0 || cmpl_size > 65536)
       note_error("ring sizes must be 1 to 65536 entries");
     if (num_jobs >= desc_size)
       note_error($sformatf("%0d jobs do not fit a ring of %0d entries", num_jobs, desc_size));
-    if (cfg.has("soft_reset_at_beat") && serial)
-      note_error("soft_reset_at_beat needs serial 0");
+    expect_completions = int'(cfg.get("expect_completions", num_jobs));
+    unsent_beats = int'(cfg.get("unsent_beats", 0));
+    cmpl_hold_until = cfg.get("cmpl_hold_cycles", 0);
+    if (soft_reset_requested() && serial) note_error("a soft reset needs serial 0");
+    if (cfg.has("soft_reset_at_beat") && cfg.has("soft_reset_at_harq_aw"))
+      note_error("soft_reset_at_beat and soft_reset_at_harq_aw exclude each other");
+    if (cfg.has("soft_reset_at_harq_aw") && !cfg.has("soft_reset_pause_beat"))
+      note_error("soft_reset_at_harq_aw needs soft_reset_pause_beat");
+    if (expect_completions > num_jobs)
+      note_error($sformatf("%0d completions expected for %0d jobs", expect_completions, num_jobs));
 
     host_init = read_file("host_init.hex", FILE_MEM, 1);
     harq_init = read_file("harq_init.hex", FILE_MEM, 1);
@@ -358,8 +493,10 @@ module ym_tb
     expect_host = read_file("expect_host.hex", FILE_EXPECT, 1);
     expect_harq = read_file("expect_harq.hex", FILE_EXPECT, 1);
     expect_regs = read_file("expect_regs.txt", FILE_REGS, 1);
-    if (cfg.has("soft_reset_at_beat")) begin
+    expect_harq_bursts = read_file("expect_harq_bursts.txt", FILE_REGS, 0);
+    if (soft_reset_requested()) begin
       host_after_reset = read_file("host_after_reset.hex", FILE_MEM, 1);
+      expect_harq_after_reset = read_file("expect_harq_after_reset.hex", FILE_EXPECT, 0);
       void'(cfg.need("jobs_after_reset"));
     end
     if (error_count != 0) finish_case();
@@ -389,9 +526,17 @@ module ym_tb
     u_llr_src.rng = (seed * 32'hC2B2_AE3D) ^ 32'h0013_5790 | 32'h1;
     u_regs.rng = (seed * 32'h27D4_EB2F) ^ 32'h0246_8ACE | 32'h1;
     u_host_mem.rresp_err_id = int'(HOST_ID_DESC);
+    u_host_mem.trace = case_flag("trace_bursts");
+    u_harq_mem.trace = case_flag("trace_bursts");
 
-    // Error responses
+    // Error responses; those of one job are placed when it is submitted
     foreach (cfg.inject[i]) begin
+      if (cfg.inject[i].job >= 0) begin
+        if (!serial) setup_error("inject_job needs serial 1");
+        if (!(cfg.inject[i].kind inside {"harq_bresp_err", "harq_rresp_err", "host_bresp_err"}))
+          setup_error($sformatf("unknown inject kind %s", cfg.inject[i].kind));
+        continue;
+      end
       case (cfg.inject[i].kind)
         "harq_bresp_err": u_harq_mem.bresp_err_at.push_back(cfg.inject[i].index);
         "harq_rresp_err": u_harq_mem.rresp_err_at.push_back(cfg.inject[i].index);
@@ -418,10 +563,12 @@ module ym_tb
     cmpl_cycles.delete();
   endfunction
 
-  // Reset everything, then read a register and offer a stream beat in the first cycle after it
+  // Reset everything, then write and read a register and offer a stream beat in the first cycle
+  // after it; the memory models leave reset a cycle earlier, so their readies are up by then
   task automatic reset_and_start();
     logic [31:0] data;
     logic [1:0] resp;
+    logic [1:0] write_resp;
     int unsigned hold;
     @(posedge i_clk);
     irq_check_en <= 1'b0;
@@ -436,9 +583,16 @@ module ym_tb
     @(posedge i_clk);
     i_rst_n <= 1'b1;
     irq_check_en <= 1'b1;
-    u_regs.read32(REG_ID, data, resp, 1'b1);
+    fork
+      u_regs.read32(REG_ID, data, resp, 1'b1);
+      u_regs.write32(REG_DESC_BASE_LO, desc_base[31:0], write_resp, 1'b1);
+    join
     if (resp !== AXI_RESP_OKAY || data !== ID_VALUE)
       note_error($sformatf("ID read in the first cycle after reset: %h response %0d", data, resp));
+    if (write_resp !== AXI_RESP_OKAY)
+      note_error($sformatf("DESC_BASE_LO write in the first cycle after reset: response %0d",
+                           write_resp));
+    expect_reg(REG_DESC_BASE_LO, desc_base[31:0], '1, "DESC_BASE_LO written in the first cycle");
     $display("[tb] cycle %0d: reset released after %0d cycles, ID %h", cycle, hold, data);
   endtask
 
@@ -509,6 +663,11 @@ module ym_tb
   // Wait by interrupt or by polling until the given number of completions has been seen
   task automatic wait_completions(int unsigned target, int unsigned expected_total);
     logic [31:0] status;
+    if (cycle < cmpl_hold_until) begin
+      $display("[tb] cycle %0d: completion ring left undrained until cycle %0d", cycle,
+               cmpl_hold_until);
+      while (cycle < cmpl_hold_until) @(posedge i_clk);
+    end
     while (cmpl_seen < target) begin
       if (irq_mode) begin
         while (o_irq !== 1'b1) @(posedge i_clk);
@@ -554,11 +713,36 @@ module ym_tb
     return mismatches;
   endfunction
 
+  // Error responses counted from the submission of job k; every earlier burst has finished
+  function automatic void place_job_injects(int k);
+    int unsigned index;
+    foreach (cfg.inject[i]) begin
+      if (cfg.inject[i].job != k) continue;
+      case (cfg.inject[i].kind)
+        "harq_bresp_err": begin
+          index = u_harq_mem.write_bursts + cfg.inject[i].index;
+          u_harq_mem.bresp_err_at.push_back(index);
+        end
+        "harq_rresp_err": begin
+          index = u_harq_mem.counted_reads + cfg.inject[i].index;
+          u_harq_mem.rresp_err_at.push_back(index);
+        end
+        default: begin
+          index = u_host_mem.write_bursts + cfg.inject[i].index;
+          u_host_mem.bresp_err_at.push_back(index);
+        end
+      endcase
+      $display("[tb] inject %s on burst %0d of job %0d, burst %0d of the port", cfg.inject[i].kind,
+               cfg.inject[i].index, k, index);
+    end
+  endfunction
+
   // Submit the jobs and wait for their completions
   task automatic run_jobs(bit check_each);
     ym_tb_beat_file per_job;
     if (serial) begin
       for (int k = 0; k < int'(num_jobs); k++) begin
+        place_job_injects(k);
         u_regs.write_ok(REG_DESC_PROD, (k + 1) % desc_size);
         submitted = k + 1;
         $display("[tb] cycle %0d: job %0d submitted", cycle, k);
@@ -571,8 +755,9 @@ module ym_tb
     end else begin
       u_regs.write_ok(REG_DESC_PROD, num_jobs % desc_size);
       submitted = num_jobs;
-      $display("[tb] cycle %0d: %0d jobs submitted", cycle, num_jobs);
-      wait_completions(num_jobs, num_jobs);
+      $display("[tb] cycle %0d: %0d jobs submitted, %0d completions expected", cycle, num_jobs,
+               expect_completions);
+      wait_completions(expect_completions, expect_completions);
     end
   endtask
 
@@ -582,8 +767,8 @@ module ym_tb
     longint unsigned at_cycle;
     at_beat = llr.size() / 2;
     at_cycle = 0;
-    void'($value$plusargs("hard_reset_at_beat=%d", at_beat));
-    void'($value$plusargs("hard_reset_at_cycle=%d", at_cycle));
+    void'(case_value("hard_reset_at_beat", at_beat));
+    void'(case_value("hard_reset_at_cycle", at_cycle));
     if (at_beat == 0) at_beat = 1;
     $display("[tb] hard reset test: reset after LLR beat %0d or cycle %0d", at_beat, at_cycle);
     reset_and_start();
@@ -594,14 +779,53 @@ module ym_tb
         while (u_llr_src.sent < at_beat && (at_cycle == 0 || cycle < at_cycle))
           @(posedge i_clk);
         repeat (u_regs.next_rand() % 64) @(posedge i_clk);
+
+        // Optionally hold the reset back until both memories have a burst in flight
+        if (case_flag("hard_reset_in_flight")) begin
+          repeat (5000) begin
+            if (!u_harq_mem.idle() && !u_host_mem.idle()) break;
+            @(posedge i_clk);
+          end
+          if (u_harq_mem.idle() || u_host_mem.idle())
+            note_error("no cycle with bursts in flight on both masters for the hard reset");
+        end
       end
     join_any
     disable fork;
-    $display("[tb] cycle %0d: hard reset with %0d LLR beats sent, %0d completions seen", cycle,
-             u_llr_src.sent, cmpl_seen);
+    $display("[tb] cycle %0d: hard reset with %0d LLR beats sent, %0d completions seen, host memory %s, HARQ memory %s",
+             cycle, u_llr_src.sent, cmpl_seen, u_host_mem.idle() ? "idle" : "busy",
+             u_harq_mem.idle() ? "idle" : "busy");
   endtask
 
-  // Soft reset in mid-packet, then the jobs listed after it
+  // Soft reset at the Nth accepted HARQ write address, with every earlier beat sent
+  task automatic harq_soft_reset_trigger();
+    longint unsigned at_aw;
+    longint unsigned pause;
+    int unsigned min_cmpl;
+    at_aw = cfg.need("soft_reset_at_harq_aw");
+    pause = cfg.need("soft_reset_pause_beat");
+    min_cmpl = int'(cfg.get("soft_reset_after_completions", 0));
+    u_llr_src.pause_at = longint'(pause);
+    u_regs.write_ok(REG_DESC_PROD, num_jobs % desc_size);
+    submitted = num_jobs;
+    $display("[tb] cycle %0d: %0d jobs submitted, soft reset at HARQ write address %0d after %0d completion writes",
+             cycle, num_jobs, at_aw, min_cmpl);
+    while (harq_aw_count < at_aw || cmpl_cycles.size() < min_cmpl) @(posedge i_clk);
+    $display("[tb] cycle %0d: %0d HARQ write addresses, %0d completion writes, %0d LLR beats",
+             cycle, harq_aw_count, cmpl_cycles.size(), u_llr_src.sent);
+
+    // The case must reach its condition, or it tests nothing
+    if (harq_aw_count != at_aw)
+      note_error($sformatf("soft reset requested at HARQ write address %0d instead of %0d",
+                           harq_aw_count, at_aw));
+    if (u_llr_src.sent != pause)
+      note_error($sformatf("%0d of %0d LLR beats before the soft reset accepted", u_llr_src.sent,
+                           pause));
+    if (!u_harq_mem.writes_open())
+      note_error("no HARQ write in flight when the soft reset was requested");
+  endtask
+
+  // Soft reset in mid-packet or during HARQ writes, then the jobs listed after it
   task automatic soft_reset_case();
     longint unsigned at_beat;
     int unsigned jobs_after;
@@ -610,14 +834,18 @@ module ym_tb
     longint unsigned last_busy_ar;
     longint unsigned write_b_cycle;
     bit in_progress;
-    at_beat = cfg.need("soft_reset_at_beat");
     jobs_after = int'(cfg.need("jobs_after_reset"));
-    u_llr_src.pause_at = longint'(at_beat);
-    u_regs.write_ok(REG_DESC_PROD, num_jobs % desc_size);
-    submitted = num_jobs;
-    $display("[tb] cycle %0d: %0d jobs submitted, soft reset after LLR beat %0d", cycle, num_jobs,
-             at_beat);
-    while (u_llr_src.sent < at_beat) @(posedge i_clk);
+    if (cfg.has("soft_reset_at_beat")) begin
+      at_beat = cfg.need("soft_reset_at_beat");
+      u_llr_src.pause_at = longint'(at_beat);
+      u_regs.write_ok(REG_DESC_PROD, num_jobs % desc_size);
+      submitted = num_jobs;
+      $display("[tb] cycle %0d: %0d jobs submitted, soft reset after LLR beat %0d", cycle,
+               num_jobs, at_beat);
+      while (u_llr_src.sent < at_beat) @(posedge i_clk);
+    end else begin
+      harq_soft_reset_trigger();
+    end
 
     // Request the soft reset and watch the readies from its write response on
     irq_check_en <= 1'b0;
@@ -668,6 +896,14 @@ module ym_tb
     u_regs.write_ok(REG_IRQ_STATUS, '1);
     irq_check_en <= 1'b1;
 
+    // Completions posted before the reset, and the HARQ memory the reset left
+    if (cfg.has("completions_before_reset") &&
+        cmpl_cycles.size() != int'(cfg.get("completions_before_reset", 0)))
+      note_error($sformatf("%0d completion writes before the soft reset ended, expected %0d",
+                           cmpl_cycles.size(), cfg.get("completions_before_reset", 0)));
+    if (expect_harq_after_reset != null)
+      void'(compare_image(expect_harq_after_reset, 1, "HARQ memory after the soft reset"));
+
     // New descriptors at the start of the ring, then the rest of the stream
     u_host_mem.load(host_after_reset);
     cmpl_seen = 0;
@@ -711,12 +947,14 @@ module ym_tb
   // End-of-case checks
   task automatic final_checks();
     repeat (200) @(posedge i_clk);
-    if (u_llr_src.pending() != 0)
-      note_error($sformatf("%0d LLR beats never accepted", u_llr_src.pending()));
+    if (u_llr_src.pending() != unsent_beats)
+      note_error($sformatf("%0d LLR beats never accepted, expected %0d", u_llr_src.pending(),
+                           unsent_beats));
     if (!u_host_mem.idle()) note_error("host memory still has transactions in flight");
     if (!u_harq_mem.idle()) note_error("HARQ memory still has transactions in flight");
     void'(compare_image(expect_host, 0, "host memory"));
     void'(compare_image(expect_harq, 1, "HARQ memory"));
+    if (expect_harq_bursts != null) compare_harq_bursts(expect_harq_bursts);
     for (int i = 0; i < expect_regs.size(); i++) begin
       expect_reg(AXIL_ADDR_W'(expect_regs.addr[i]), expect_regs.data[i][31:0],
                  expect_regs.mask[i][31:0], "end of case");
@@ -733,10 +971,10 @@ module ym_tb
     irq_check_en = 1'b0;
     load_case();
     configure_models();
-    if ($test$plusargs("hard_reset")) hard_reset_in_traffic();
+    if (case_flag("hard_reset")) hard_reset_in_traffic();
     reset_and_start();
     program_registers();
-    if (cfg.has("soft_reset_at_beat")) soft_reset_case();
+    if (soft_reset_requested()) soft_reset_case();
     else run_jobs(1);
     final_checks();
     finish_case();

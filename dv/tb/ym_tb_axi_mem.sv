@@ -58,6 +58,7 @@ module ym_tb_axi_mem
   int unsigned bresp_err_at[$];
   int unsigned rresp_err_at[$];
   int rresp_err_id = -1;
+  bit trace = 0;
 
   // Statistics since the last model reset
   longint unsigned cycle = 0;
@@ -94,6 +95,11 @@ module ym_tb_axi_mem
 
   function automatic void load(ym_tb_beat_file image);
     for (int i = 0; i < image.size(); i++) put_beat(image.addr[i], image.data[i]);
+  endfunction
+
+  // A write address or its data or response is still open
+  function automatic bit writes_open();
+    return aw_queue.size() != 0 || w_queue.size() != 0 || b_queue.size() != 0 || o_bvalid;
   endfunction
 
   function automatic int unsigned beats_stored();
@@ -203,6 +209,9 @@ module ym_tb_axi_mem
         check_burst("AW", i_awaddr, i_awlen, i_awsize, i_awburst);
         len = i_awlen < AXI_MAX_BURST ? i_awlen : AXI_LEN_W'(AXI_MAX_BURST - 1);
         aw_queue.push_back('{id: i_awid, addr: i_awaddr, len: len});
+        if (trace)
+          $display("[tb] %s: cycle %0d write %0d at %h, %0d beats, ID %0d", NAME, cycle,
+                   write_bursts + aw_queue.size(), i_awaddr, i_awlen + 1, i_awid);
       end
       if (i_wvalid && o_wready) begin
         w_queue.push_back('{addr: '0, data: i_wdata, strb: i_wstrb, last: i_wlast});
@@ -248,6 +257,9 @@ module ym_tb_axi_mem
         len = i_arlen < AXI_MAX_BURST ? i_arlen : AXI_LEN_W'(AXI_MAX_BURST - 1);
         read_bursts++;
         reads_open++;
+        if (trace)
+          $display("[tb] %s: cycle %0d read %0d at %h, %0d beats, ID %0d", NAME, cycle,
+                   read_bursts, i_araddr, i_arlen + 1, i_arid);
         if (rresp_err_id < 0 || int'(i_arid) == rresp_err_id) counted_reads++;
         resp = ((rresp_err_id < 0 || int'(i_arid) == rresp_err_id) &&
                 listed(rresp_err_at, counted_reads)) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;

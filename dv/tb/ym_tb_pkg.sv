@@ -83,6 +83,7 @@ package ym_tb_pkg;
   typedef struct {
     string kind;
     int unsigned index;
+    int job;
   } ym_tb_inject_t;
 
   // Case configuration (config.txt)
@@ -101,10 +102,14 @@ package ym_tb_pkg;
         if (words.size() < 2 || words[0].substr(0, 0) == "#") continue;
         if (words[0] == "inject") begin
           if (words.size() < 3) note_error($sformatf("inject line without a count: %s", line));
-          else inject.push_back('{kind: words[1], index: int'(parse_number(words[2]))});
+          else inject.push_back('{kind: words[1], index: int'(parse_number(words[2])), job: -1});
+        end else if (words[0] == "inject_job") begin
+          if (words.size() < 4) note_error($sformatf("inject_job line needs KIND JOB N: %s", line));
+          else inject.push_back('{kind: words[1], index: int'(parse_number(words[3])),
+                                 job: int'(parse_number(words[2]))});
         end else if (words[0].len() > 4 &&
                      words[0].substr(words[0].len() - 4, words[0].len() - 1) == "_err") begin
-          inject.push_back('{kind: words[0], index: int'(parse_number(words[1]))});
+          inject.push_back('{kind: words[0], index: int'(parse_number(words[1])), job: -1});
         end else begin
           value[words[0]] = parse_number(words[1]);
         end

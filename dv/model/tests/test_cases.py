@@ -23,9 +23,13 @@ def test_case_generates(path, tmp_path):
     names = {p.name for p in tmp_path.iterdir()}
     assert EXPECTED <= names
     config = dict(line.split(" ", 1) for line in (tmp_path / "config.txt").read_text().splitlines())
-    assert int(config["num_jobs"]) == len(builder.jobs)
+    assert int(config["num_jobs"]) == len(builder.main)
     if int(config["serial"]):
-        assert all((tmp_path / f"expect_harq_{k}.hex").exists() for k in range(len(builder.jobs)))
+        assert all((tmp_path / f"expect_harq_{k}.hex").exists() for k in range(len(builder.main)))
+    if builder.after:
+        assert int(config["jobs_after_reset"]) == len(builder.after)
+        assert (tmp_path / "host_after_reset.hex").exists()
+    assert (tmp_path / "sim_args").exists() == bool(case.get("sim_args"))
     for line in (tmp_path / "llr.hex").read_text().splitlines():
         tuser, tlast, data = line.split()
         assert len(data) == 128 and tlast in "01"

@@ -117,3 +117,61 @@ def test_completion_entry_layout():
     assert raw[4:6] == (68).to_bytes(2, "little") and raw[6:8] == b"\0\0"
     assert raw[8:16] == (0x1122334455667788).to_bytes(8, "little")
     assert raw[64] == 0x83 and raw[65] == 65 and not any(raw[66:]) and not any(raw[16:64])
+
+
+def test_bursts_follow_the_bus_rule():
+    assert harq.bursts(0x400A00, 105) == [(0x400A00, 16), (0x400E00, 8), (0x401000, 16), (0x401400, 16),
+                                          (0x401800, 16), (0x401C00, 16), (0x402000, 16), (0x402400, 1)]
+    assert harq.bursts(0x1000, 3) == [(0x1000, 3)]
+    assert harq.runs_of(0b1110011) == [(0, 2), (4, 3)]
+
+
+def _chase(mem, bus, rng, **change):
+    desc = Descriptor(tag=1, tbs=320, g=640, qm=2, harq_en=1, harq_addr=0x40000, max_iter=1, **change)
+    model = Subsystem(harq_mem=mem, order_source="default")
+    model.harq_bus = bus
+    return model.run(desc, _transmission(None, desc, rng))
+
+
+def test_write_error_keeps_header_updating():
+    # DR-4: an error on a data write leaves UPDATING, so the next use flushes
+    rng = np.random.default_rng(7)
+    mem = ByteMemory()
+    bus = harq.BusCounter("harq")
+    _chase(mem, bus, rng, harq_flush=1)
+    first_writes = bus.writes
+    bus.write_errors.add(first_writes + 2)
+    failed = _chase(mem, bus, rng)
+    assert failed.harq_err and not failed.harq_flushed
+    assert harq.read_header(mem, 0x40000).state == harq.UPDATING
+    again = _chase(mem, bus, rng)
+    assert again.harq_flushed and not again.harq_err
+    assert harq.read_header(mem, 0x40000).state == harq.VALID
+
+
+def test_updating_write_error_writes_nothing():
+    rng = np.random.default_rng(8)
+    mem = ByteMemory()
+    bus = harq.BusCounter("harq")
+    _chase(mem, bus, rng, harq_flush=1)
+    image = mem.copy()
+    bus.write_errors.add(bus.writes + 1)
+    failed = _chase(mem, bus, rng, rv=2)
+    assert failed.harq_err
+    assert all(np.array_equal(image.data[a], mem.data[a]) for a in image.data)
+    assert not _chase(mem, bus, rng, rv=3).harq_flushed
+
+
+def test_read_errors():
+    rng = np.random.default_rng(9)
+    mem = ByteMemory()
+    bus = harq.BusCounter("harq")
+    _chase(mem, bus, rng, harq_flush=1)
+    bus.read_errors.add(bus.reads + 1)
+    header_err = _chase(mem, bus, rng, rv=2)
+    assert header_err.harq_err and header_err.harq_flushed
+    stored = harq.read_map(mem, 0x40000, 0)
+    bus.read_errors.add(bus.reads + 2)
+    data_err = _chase(mem, bus, rng, rv=3)
+    assert data_err.harq_err and not data_err.harq_flushed
+    assert data_err.blocks[0].stored_map == stored

@@ -9,7 +9,7 @@ import numpy as np
 from . import regs, tables
 from .derive import code_block_geometry, derive
 from .descriptor import DESC_BYTES, Descriptor
-from .harq import buffer_bytes
+from .harq import HEADER_BYTES, UPDATING, BusCounter, Header, buffer_bytes, column_addr, column_beats, runs_of
 from .memory import ByteMemory, beat_hex
 from .system import CMPL_BYTES, Subsystem
 from .transmit import encode_tb, rate_match_tb
@@ -59,7 +59,11 @@ JOB_DEFAULTS = {
 JOB_KEYS = set(JOB_DEFAULTS) | {
     "A", "G", "E", "harq", "snr_db", "error_free", "seed", "tag", "cookie", "fault",
     "raw", "raw_add", "new_data", "packet_beats", "name",
+    "preload", "after_reset", "complete", "inject", "desc_read_err",
 }
+
+# Error responses the model places on bursts of one job, by the memory model's counter
+INJECT_KINDS = ("harq_bresp_err", "harq_rresp_err", "host_bresp_err")
 
 
 def _align(value, step=PAGE):
@@ -81,6 +85,12 @@ class PreparedJob:
     packets: list = field(default_factory=list)
     wrong_tags: int = 0
     info_bits: np.ndarray = None
+    phase: str = "main"             # preload, main or after (the soft reset)
+    ring: int = 0                   # ring entry within its phase
+
+    @property
+    def beats(self):
+        return sum(len(pk.llrs) for pk in self.packets) // BEAT_LLRS
 
 
 def _rng(seed, *salt):
@@ -220,10 +230,13 @@ class CaseBuilder:
             p = derive(desc)
             bg, zc, C = p.bg, p.zc or 2, max(p.C, 1)
             sizes[spec["harq"]] = max(sizes.get(spec["harq"], 0), buffer_bytes(bg, zc, C, desc.compand))
+        offset = int(self.config.get("harq_base_offset", 0))
+        if offset % 64 or not 0 <= offset < PAGE:
+            raise ValueError("harq_base_offset must be a multiple of 64 below 4096")
         addr = HARQ_BASE
         for buf in sorted(sizes):
-            self.harq_addr[buf] = addr
-            addr = _align(addr + sizes[buf]) + PAGE
+            self.harq_addr[buf] = addr + offset
+            addr = _align(addr + offset + sizes[buf]) + PAGE
         for spec, desc in zip(self.specs, descs):
             if desc.harq_en:
                 desc.harq_addr = self.harq_addr[spec["harq"]]
@@ -287,6 +300,52 @@ class CaseBuilder:
             job.packets.append(Packet(desc.tag, _packet_lanes(llrs, beats, rng)))
             self.jobs.append(job)
 
+    # Phases: preloaded transmissions, the jobs submitted first, the jobs after a soft reset
+    def _phases(self):
+        self.soft_reset = dict(self.config.get("soft_reset") or {})
+        seen_main = seen_after = False
+        counts = {"main": 0, "after": 0}
+        for job in self.jobs:
+            spec = job.spec
+            if spec.get("preload"):
+                if seen_main or seen_after:
+                    raise ValueError(f"job {job.index}: preloaded jobs come first")
+                if not (job.desc.harq_en and job.params.legal):
+                    raise ValueError(f"job {job.index}: a preloaded job needs HARQ and a legal descriptor")
+                job.phase = "preload"
+                continue
+            if spec.get("after_reset"):
+                if not self.soft_reset:
+                    raise ValueError(f"job {job.index}: after_reset without a soft_reset config")
+                job.phase = "after"
+                seen_after = True
+            else:
+                if seen_after:
+                    raise ValueError(f"job {job.index}: jobs before the soft reset come first")
+                job.phase = "main"
+                seen_main = True
+            job.ring = counts[job.phase]
+            counts[job.phase] += 1
+        self.main = [j for j in self.jobs if j.phase == "main"]
+        self._by_index = {j.index: j for j in self.jobs}
+        self.after = [j for j in self.jobs if j.phase == "after"]
+        if self.soft_reset:
+            if int(self.config["serial"]):
+                raise ValueError("a soft-reset case runs with serial 0")
+            if not self.main or not self.after:
+                raise ValueError("a soft-reset case needs jobs before and after the reset")
+            if not ("at_beat" in self.soft_reset) ^ ("at_harq_write" in self.soft_reset):
+                raise ValueError("soft_reset needs exactly one of at_beat and at_harq_write")
+        for job in self.jobs:
+            if (job.spec.get("inject") or job.spec.get("desc_read_err")) and job.phase != "main":
+                raise ValueError(f"job {job.index}: errors are injected only before any soft reset")
+            for kind in job.spec.get("inject") or {}:
+                if kind not in INJECT_KINDS:
+                    raise ValueError(f"job {job.index}: unknown inject kind {kind}")
+                if self.soft_reset or not int(self.config["serial"]):
+                    raise ValueError(f"job {job.index}: {kind} needs serial 1, because only then "
+                                     "the burst order across jobs is fixed")
+
     # Model run
     def run(self):
         harq = ByteMemory()
@@ -304,18 +363,199 @@ class CaseBuilder:
         model = Subsystem(self.config["z_max"], bool(self.config["compand_build"]), harq)
         self.host = ByteMemory()
         self.harq_snapshots = []
-        self.outcomes = []
-        for job in self.jobs:
-            own = job.packets[-1]
-            outcome = model.run(job.desc, own.llrs)
-            self.outcomes.append(outcome)
-            if not outcome.desc_err:
-                self._expect_output(job.desc, outcome)
-            slot = job.index % self.cmpl_size
-            self.host.write(self.cmpl_base + CMPL_BYTES * slot, outcome.completion)
-            self.harq_snapshots.append(harq.copy())
-            self._log_job(job, outcome)
+        self.outcomes = {}
+        self.injects = []
+        self.expect_completions = None
+        self.unsent_beats = 0
+        self.ring_halted = False
+        self.completions_before_reset = None
+        self.harq_after_reset = None
+        self.soft_reset_lines = []
+        self.uncertain = set()
+        self.unfetched = set()
+
+        # Earlier transmissions held in the HARQ memory at the start
+        self._phases()
+        for job in (j for j in self.jobs if j.phase == "preload"):
+            outcome = model.run(job.desc, job.packets[-1].llrs)
+            self._log_job(job, outcome, "preloaded")
+        self.harq_init = harq.copy()
+        model.harq_bus = BusCounter("harq")
+        model.host_bus = BusCounter("host")
+
+        if self.soft_reset:
+            self._run_soft_reset(model)
+        else:
+            self._run_main(model)
         self.harq = harq
+        self.harq_bus_trace = model.harq_bus.trace
+
+    def _cmpl_addr(self, job):
+        return self.cmpl_base + CMPL_BYTES * (job.ring % self.cmpl_size)
+
+    def _job_bursts(self, model, job):
+        """HARQ reads, HARQ writes and host writes of a job, from a run on copies."""
+        trial = Subsystem(model.z_max, model.compand_build, model.harq.copy())
+        trial.run(job.desc, job.packets[-1].llrs, self._cmpl_addr(job))
+        return {"harq_rresp_err": trial.harq_bus.reads, "harq_bresp_err": trial.harq_bus.writes,
+                "host_bresp_err": trial.host_bus.writes}
+
+    def _place_injects(self, model, job):
+        """Turn the job's own burst numbers (from 1, or from -1 for the last) into the memory models'."""
+        counts = None
+        for kind, numbers in (job.spec.get("inject") or {}).items():
+            numbers = numbers if isinstance(numbers, list) else [numbers]
+            bus = model.host_bus if kind.startswith("host") else model.harq_bus
+            for n in numbers:
+                if int(n) < 0:
+                    counts = counts or self._job_bursts(model, job)
+                    n = counts[kind] + 1 + int(n)
+                if int(n) < 1:
+                    raise ValueError(f"job {job.index}: no burst {n} of {kind}")
+                if kind.endswith("rresp_err"):
+                    index = bus.reads + int(n)
+                    bus.read_errors.add(index)
+                else:
+                    index = bus.writes + int(n)
+                    bus.write_errors.add(index)
+                self.injects.append((kind, index, job.index, int(n)))
+
+    def _complete(self, model, job, label=""):
+        self._place_injects(model, job)
+        reads, writes = model.harq_bus.reads, model.harq_bus.writes
+        host_writes = model.host_bus.writes
+        outcome = model.run(job.desc, job.packets[-1].llrs, self._cmpl_addr(job))
+        for kind, index, owner, n in self.injects:
+            if owner != job.index:
+                continue
+            bus = model.host_bus if kind.startswith("host") else model.harq_bus
+            limit = {"harq_rresp_err": model.harq_bus.reads - reads,
+                     "harq_bresp_err": model.harq_bus.writes - writes,
+                     "host_bresp_err": model.host_bus.writes - host_writes}[kind]
+            if n > limit:
+                raise ValueError(f"job {job.index}: {kind} on burst {n} of {limit}")
+            what = [t for t in bus.trace if t[1] == index and t[0] == ("read" if "rresp" in kind else "write")]
+            self.log.append(f"job {job.index}: {kind} on its burst {n}, burst {index} of the "
+                            f"{bus.name} port ({what[0][4]} at {what[0][2]:#x}, {what[0][3]} beats)")
+        self.outcomes[job.index] = outcome
+        if not outcome.desc_err:
+            self._expect_output(job.desc, outcome)
+        if outcome.cmpl_write_err:
+            self.host.undefine(self._cmpl_addr(job), CMPL_BYTES)
+        else:
+            self.host.write(self._cmpl_addr(job), outcome.completion)
+        self._log_job(job, outcome, label)
+        return outcome
+
+    def _run_main(self, model):
+        halted = False
+        for job in self.main:
+            if job.spec.get("desc_read_err") or halted:
+                if not halted:
+                    self.injects.append(("desc_rresp_err", job.ring + 1, job.index, 1))
+                    self.log.append(f"job {job.index}: descriptor read {job.ring + 1} answered "
+                                    "with an error, the ring halts")
+                halted = True
+                self.unfetched.add(job.index)
+                self.unsent_beats += job.beats
+                self.log.append(f"job {job.index} tag {job.desc.tag:#06x}: never fetched")
+                continue
+            self._complete(model, job)
+            self.harq_snapshots.append(model.harq.copy())
+        self.ring_halted = halted
+        if halted:
+            if int(self.config["serial"]):
+                raise ValueError("desc_read_err needs serial 0")
+            self.expect_completions = len(self.outcomes)
+
+    def _forget_job(self, model, job):
+        """A job cut by the soft reset: its output and HARQ writes are unknown."""
+        if job.desc.harq_en and job.params.legal:
+            p = job.params
+            self.uncertain.add(job.desc.harq_addr)
+            model.harq.undefine(job.desc.harq_addr,
+                                buffer_bytes(p.bg, p.zc, max(p.C, 1), job.desc.compand))
+        self.log.append(f"job {job.index} tag {job.desc.tag:#06x}: cut by the soft reset")
+
+    def _run_soft_reset(self, model):
+        cfg = self.soft_reset
+        completed = [j for j in self.main if j.spec.get("complete")]
+        if "at_beat" in cfg:
+            # The cut packet is the first job's own; nothing else of the first phase is sent
+            at_beat = int(cfg["at_beat"])
+            first = target = self.main[0]
+            if completed or first.wrong_tags:
+                raise ValueError("with at_beat the first job's packet is cut and nothing completes")
+            if not 0 < at_beat < first.beats:
+                raise ValueError(f"at_beat must fall inside the first packet of {first.beats} beats")
+            self.sent_main = [first]
+            for job in self.main:
+                self._forget_job(model, job)
+            self.soft_reset_lines += [f"soft_reset_at_beat {at_beat}"]
+        else:
+            where = cfg["at_harq_write"]
+            target = self.main[int(where["job"])]
+            burst = int(where["burst"])
+            order = self.main.index(target)
+            for job in self.main[:order]:
+                if job.spec.get("complete"):
+                    self._complete(model, job, "before the soft reset")
+                else:
+                    # Its HARQ writes were issued before the target's, so they finish
+                    self._place_injects(model, job)
+                    outcome = model.run(job.desc, job.packets[-1].llrs)
+                    self._log_job(job, outcome, "no completion")
+            if any(j.desc.harq_en for j in self.main[order + 1:]):
+                raise ValueError("jobs after the cut one must not use HARQ")
+            if not target.desc.harq_en or not target.params.legal:
+                raise ValueError("the cut job needs HARQ")
+
+            # Number the cut job's writes on a copy, then keep what the reset leaves for certain
+            before = model.harq_bus.writes
+            trial = Subsystem(model.z_max, model.compand_build, model.harq.copy())
+            trial.harq_bus.writes = before
+            outcome = trial.run(target.desc, target.packets[-1].llrs)
+            writes = outcome.harq_writes
+            data = [t for t in trial.harq_bus.trace if t[0] == "write" and t[4].startswith("data")]
+            if not 2 <= burst <= 1 + len(data):
+                raise ValueError(f"at_harq_write burst {burst} is not a data write "
+                                 f"(2 to {1 + len(data)} of {len(writes)})")
+            p, d = target.params, target.desc
+            header = Header(state=UPDATING, ndi=d.ndi, bg2=d.bg2, compand=d.compand, C=p.C, zc=p.zc, A=p.A)
+            model.harq.write(d.harq_addr, header.pack())
+            model.harq.undefine(d.harq_addr + 64, HEADER_BYTES - 64)
+            width = column_beats(p.zc, d.compand) * 64
+            for r, block in enumerate(outcome.blocks):
+                for first, count in runs_of(block.rx_map):
+                    model.harq.undefine(column_addr(d.harq_addr, p.bg, p.zc, d.compand, r, first),
+                                        count * width)
+            self.harq_after_reset = model.harq.copy()
+            self.log.append(f"job {target.index} tag {d.tag:#06x}: soft reset at HARQ write "
+                            f"{before + burst} (its write {burst} of {len(writes)}), header UPDATING")
+            for job in self.main[order + 1:]:
+                self._forget_job(model, job)
+            self.sent_main = list(self.main)
+            self.soft_reset_lines += [
+                f"soft_reset_at_harq_aw {before + burst}",
+                f"soft_reset_pause_beat {sum(j.beats for j in self.main)}",
+            ]
+            if completed:
+                self.soft_reset_lines.append(f"soft_reset_after_completions {len(completed)}")
+            if completed and len(completed) != self.cmpl_size - 1:
+                raise ValueError("completions before the reset must fill the completion ring")
+            if completed and self.main.index(completed[-1]) + 1 != len(completed):
+                raise ValueError("jobs that complete before the reset come first")
+        if "at_beat" in cfg or completed or self.main[0] is target:
+            self.completions_before_reset = len(completed)
+
+        # Jobs after the reset run from ring entry 0
+        for job in self.after:
+            if job.desc.harq_en and job.desc.harq_addr in self.uncertain and not job.desc.harq_flush:
+                raise ValueError(f"job {job.index}: a buffer cut at an unknown point needs harq_flush")
+            if job.desc.harq_en:
+                self.uncertain.discard(job.desc.harq_addr)
+            self._complete(model, job, "after the soft reset")
+        self.soft_reset_lines.append(f"jobs_after_reset {len(self.after)}")
 
     def _expect_output(self, desc, outcome):
         data = np.frombuffer(outcome.out_bytes, dtype=np.uint8)
@@ -323,14 +563,20 @@ class CaseBuilder:
         tail = _align(end, 64) - end
         self.host.write(desc.out_addr, np.concatenate([data, np.zeros(tail, dtype=np.uint8)]))
 
-    def _log_job(self, job, outcome):
+        # A burst answered with an error leaves the memory as it was, which is zero
+        for addr, beats, err in outcome.out_bursts:
+            if err:
+                self.host.write(addr, np.zeros(beats * 64, dtype=np.uint8))
+
+    def _log_job(self, job, outcome, label=""):
         p, d = job.params, job.desc
+        label = f" ({label})" if label else ""
         if outcome.desc_err:
-            self.log.append(f"job {job.index} tag {d.tag:#06x}: descriptor error {p.errors}")
+            self.log.append(f"job {job.index} tag {d.tag:#06x}{label}: descriptor error {p.errors}")
             return
         blocks = " ".join(f"{int(b.crc_ok)}/{b.iters}" for b in outcome.blocks)
         self.log.append(
-            f"job {job.index} tag {d.tag:#06x}: bg{p.bg} A {p.A} C {p.C} K' {p.Kp} Zc {p.zc} "
+            f"job {job.index} tag {d.tag:#06x}{label}: bg{p.bg} A {p.A} C {p.C} K' {p.Kp} Zc {p.zc} "
             f"F {p.F} Ncb {p.Ncb} k0 {p.k0} E {p.e_lo}/{p.e_hi} qm {d.qm} nl {d.nl} rv {d.rv} "
             f"harq {d.harq_en} flush {int(outcome.harq_flushed)} flags {outcome.flags:#04x} "
             f"blocks crc/iters {blocks} kernel_final {[int(b.kernel_final) for b in outcome.blocks]} "
@@ -341,11 +587,14 @@ class CaseBuilder:
         total = 20000
         lat = max(self.config["host_lat"][1], self.config["harq_lat"][1])
         slow = 100.0 / max(10.0, 100.0 - float(self.config["backpressure"]))
-        for job, outcome in zip(self.jobs, self.outcomes):
-            total += sum(len(pk.llrs) for pk in job.packets) // BEAT_LLRS * 2
-            total += 8 * lat
+        for job in self.jobs:
+            outcome = self.outcomes.get(job.index)
+            total += job.beats * 2 + 8 * lat
             p = job.params
-            for block in outcome.blocks:
+            blocks = outcome.blocks if outcome else []
+            if not outcome and p.legal and job.phase != "preload":
+                total += p.C * (8 * (80 + 8 * 42) + 1000)
+            for block in blocks:
                 rows = 4 + len(block.active_ext)
                 circulants = 80 + 8 * len(block.active_ext) if p.bg == 1 else 40 + 6 * len(block.active_ext)
                 total += block.iters * (circulants + 12 * rows) + 1000
@@ -356,12 +605,13 @@ class CaseBuilder:
         out = Path(outdir)
         out.mkdir(parents=True, exist_ok=True)
         cfg = self.config
+        submitted = self.main
         lines = [
             f"desc_base {self.desc_base:#x}",
             f"desc_size {self.desc_size}",
             f"cmpl_base {self.cmpl_base:#x}",
             f"cmpl_size {self.cmpl_size}",
-            f"num_jobs {len(self.jobs)}",
+            f"num_jobs {len(submitted)}",
             f"serial {int(cfg['serial'])}",
             f"host_lat_min {cfg['host_lat'][0]}",
             f"host_lat_max {cfg['host_lat'][1]}",
@@ -375,20 +625,45 @@ class CaseBuilder:
         ]
         if cfg.get("inject"):
             lines.append(f"inject {cfg['inject']}")
+        for kind, index, owner, n in self.injects:
+            if kind == "desc_rresp_err":
+                lines.append(f"inject {kind} {index}")
+            else:
+                # Counted from the job's submission, so that a difference in an earlier job's
+                # burst count does not move the error onto another burst
+                lines.append(f"inject_job {kind} {self._by_index[owner].ring} {n}")
+        if self.expect_completions is not None:
+            lines.append(f"expect_completions {self.expect_completions}")
+        if self.unsent_beats:
+            lines.append(f"unsent_beats {self.unsent_beats}")
+        lines += self.soft_reset_lines
+        if self.completions_before_reset is not None:
+            lines.append(f"completions_before_reset {self.completions_before_reset}")
+        if cfg.get("cmpl_hold_cycles"):
+            lines.append(f"cmpl_hold_cycles {int(cfg['cmpl_hold_cycles'])}")
         lines.append(f"max_cycles {self._max_cycles()}")
         (out / "config.txt").write_text("\n".join(lines) + "\n")
 
-        # Descriptor ring
-        ring = ByteMemory()
-        for job in self.jobs:
-            slot = job.index % self.desc_size
-            ring.write(self.desc_base + DESC_BYTES * slot, job.desc.pack())
-        _write_memory(out / "host_init.hex", ring, with_mask=False)
+        # Extra simulator arguments, read by the Makefile
+        sim_args = out / "sim_args"
+        if self.case.get("sim_args"):
+            sim_args.write_text(str(self.case["sim_args"]).strip() + "\n")
+        elif sim_args.exists():
+            sim_args.unlink()
+
+        # Descriptor rings, before and after a soft reset
+        for name, jobs in (("host_init.hex", self.main), ("host_after_reset.hex", self.after)):
+            ring = ByteMemory()
+            for job in jobs:
+                ring.write(self.desc_base + DESC_BYTES * (job.ring % self.desc_size), job.desc.pack())
+            if jobs or name == "host_init.hex":
+                _write_memory(out / name, ring, with_mask=False)
         _write_memory(out / "harq_init.hex", self.harq_init, with_mask=False)
 
-        # Stream
+        # Stream: with a soft reset, the packets sent before it and then those of the later jobs
+        sent = (getattr(self, "sent_main", self.main) + self.after) if self.soft_reset else self.main
         with open(out / "llr.hex", "w") as f:
-            for job in self.jobs:
+            for job in sent:
                 for packet in job.packets:
                     lanes = packet.llrs.astype(np.int8).view(np.uint8)
                     beats = len(lanes) // BEAT_LLRS
@@ -398,31 +673,49 @@ class CaseBuilder:
 
         _write_memory(out / "expect_host.hex", self.host, with_mask=True)
         _write_memory(out / "expect_harq.hex", self.harq, with_mask=True)
+        if self.case.get("check_bursts"):
+            if not int(cfg["serial"]) or self.soft_reset:
+                raise ValueError("check_bursts needs serial 1 and no soft reset")
+            with open(out / "expect_harq_bursts.txt", "w") as f:
+                for kind, _, addr, beats, what, _ in self.harq_bus_trace:
+                    f.write(f"{addr:016x} {beats:x} {int(kind == 'write')}\n")
+        if self.harq_after_reset is not None:
+            _write_memory(out / "expect_harq_after_reset.hex", self.harq_after_reset, with_mask=True)
         if int(cfg["serial"]):
             for k, snapshot in enumerate(self.harq_snapshots):
                 _write_memory(out / f"expect_harq_{k}.hex", snapshot, with_mask=True)
 
-        # Registers at the end of the case
-        num = len(self.jobs)
-        tag_drops = sum(j.wrong_tags for j in self.jobs)
+        # Registers at the end of the case; the soft reset keeps counters and clears the rings
+        done = list(self.outcomes.values())
+        last = self.after if self.soft_reset else submitted
+        fetched = len(last) if self.expect_completions is None else self.expect_completions
+        sent_jobs = [j for j in sent if j.index not in self.unfetched]
+        tag_drops = sum(j.wrong_tags for j in sent_jobs)
+        after_tag_drops = sum(j.wrong_tags for j in self.after) if self.soft_reset else tag_drops
+        host_write_errors = sum(1 for kind, *_ in self.injects if kind == "host_bresp_err")
+        cmpl_write_err = any(o.cmpl_write_err for o in done)
 
         # In interrupt mode the testbench clears every cause it reads, so only
         # the counter tells whether a packet was dropped
-        irq_mask = (1 << regs.IRQ_RING_HALT) | (1 << regs.IRQ_CMPL_WRITE_ERR)
-        if not int(cfg["irq_enable"]) & (1 << regs.IRQ_CMPL):
-            irq_mask |= 1 << regs.IRQ_TAG_DROP
+        irq_mode = int(cfg["irq_enable"]) & (1 << regs.IRQ_CMPL)
+        irq_mask = 0 if irq_mode else (1 << regs.IRQ_RING_HALT) | (1 << regs.IRQ_CMPL_WRITE_ERR) | (1 << regs.IRQ_TAG_DROP)
+        if irq_mode and not self.ring_halted and not cmpl_write_err:
+            irq_mask = (1 << regs.IRQ_RING_HALT) | (1 << regs.IRQ_CMPL_WRITE_ERR)
+        irq_value = (int(after_tag_drops > 0) << regs.IRQ_TAG_DROP
+                     | int(self.ring_halted) << regs.IRQ_RING_HALT
+                     | int(cmpl_write_err) << regs.IRQ_CMPL_WRITE_ERR)
         expect = [
             (regs.ID, regs.ID_VALUE, 0xFFFFFFFF),
             (regs.VERSION, regs.VERSION_VALUE, 0xFFFFFFFF),
-            (regs.DESC_CONS, num % self.desc_size, 0xFFFFFFFF),
-            (regs.CMPL_PROD, num % self.cmpl_size, 0xFFFFFFFF),
+            (regs.DESC_CONS, fetched % self.desc_size, 0xFFFFFFFF),
+            (regs.CMPL_PROD, fetched % self.cmpl_size, 0xFFFFFFFF),
             (regs.ERR_TAG, tag_drops, 0xFFFFFFFF),
-            (regs.ERR_DESC, sum(o.desc_err for o in self.outcomes), 0xFFFFFFFF),
-            (regs.ERR_LENGTH, sum(o.len_err for o in self.outcomes), 0xFFFFFFFF),
-            (regs.ERR_HARQ, 0, 0xFFFFFFFF),
-            (regs.ERR_WRITE, 0, 0xFFFFFFFF),
-            (regs.STATUS, 0, 0xC),
-            (regs.IRQ_STATUS, (int(tag_drops > 0) << regs.IRQ_TAG_DROP) & irq_mask, irq_mask),
+            (regs.ERR_DESC, sum(o.desc_err for o in done), 0xFFFFFFFF),
+            (regs.ERR_LENGTH, sum(o.len_err for o in done), 0xFFFFFFFF),
+            (regs.ERR_HARQ, sum(o.harq_err for o in done), 0xFFFFFFFF),
+            (regs.ERR_WRITE, host_write_errors, 0xFFFFFFFF),
+            (regs.STATUS, int(self.ring_halted) << 2 | int(cmpl_write_err) << 3, 0xC),
+            (regs.IRQ_STATUS, irq_value & irq_mask, irq_mask),
         ]
         (out / "expect_regs.txt").write_text(
             "".join(f"{addr:03x} {value:08x} {mask:08x}\n" for addr, value, mask in expect))

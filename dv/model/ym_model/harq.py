@@ -8,6 +8,9 @@ from . import tables
 from .ratematch import sat
 
 EMPTY, VALID, UPDATING = 0, 1, 2
+BEAT = 64
+PAGE = 4096
+MAX_BURST = 16
 HEADER_BYTES = 2560
 MAP_OFFSET = 64
 MAP_BYTES = 16
@@ -115,20 +118,111 @@ def columns_of(bitmap):
     return out
 
 
-class HarqTransfer:
-    """Read-combine-write of one transport block on one HARQ buffer."""
+def bursts(addr, beats):
+    """Cut a run of beats greedily at 16 beats, the end of the run and 4 KB boundaries."""
+    out = []
+    while beats > 0:
+        count = min(MAX_BURST, beats, (PAGE - addr % PAGE) // BEAT)
+        out.append((addr, count))
+        addr += count * BEAT
+        beats -= count
+    return out
 
-    def __init__(self, mem, desc, p):
+
+def runs_of(bitmap):
+    """(first column, column count) of every maximal run of set bits."""
+    out, col = [], 0
+    while bitmap >> col:
+        if bitmap >> col & 1:
+            start = col
+            while bitmap >> col & 1:
+                col += 1
+            out.append((start, col - start))
+        else:
+            col += 1
+    return out
+
+
+class BusCounter:
+    """Burst numbering of one AXI port, from 1 since the last reset of the memory models."""
+
+    def __init__(self, name):
+        self.name = name
+        self.reads = 0
+        self.writes = 0
+        self.read_errors = set()
+        self.write_errors = set()
+        self.trace = []
+
+    def read(self, addr, beats, what):
+        """Number the read bursts of a run; return (addr, beats, error) per burst."""
+        out = []
+        for start, count in bursts(addr, beats):
+            self.reads += 1
+            err = self.reads in self.read_errors
+            self.trace.append(("read", self.reads, start, count, what, err))
+            out.append((start, count, err))
+        return out
+
+    def write(self, addr, beats, what):
+        out = []
+        for start, count in bursts(addr, beats):
+            self.writes += 1
+            err = self.writes in self.write_errors
+            self.trace.append(("write", self.writes, start, count, what, err))
+            out.append((start, count, err))
+        return out
+
+
+class HarqTransfer:
+    """Read-combine-write of one transport block on one HARQ buffer.
+
+    The transactions follow the numbered steps of the specification, so error
+    responses of the memory model can be placed on a given burst.
+    """
+
+    def __init__(self, mem, desc, p, bus=None):
         self.mem = mem
         self.desc = desc
         self.p = p
+        self.bus = bus if bus is not None else BusCounter("harq")
         self.base = desc.harq_addr
+        self.error = False
+        self.write_failed = False
+        self.writes_skipped = False
+        self.first_write = None
+
+        # Step 1, header read
+        beats = 1 + -(-p.C // 4)
+        header_err = any(err for _, _, err in self.bus.read(self.base, beats, "header"))
         self.header = read_header(mem, self.base)
-        self.flush = flush_decision(self.header, desc, p)
+        self.flush = header_err or flush_decision(self.header, desc, p)
+        self.error |= header_err
         self.new_maps = []
+
+        # Step 2, header UPDATING; on an error response nothing further is written
+        self.first_write = self.bus.writes + 1
+        updating = Header(state=UPDATING, ndi=desc.ndi, bg2=desc.bg2, compand=desc.compand,
+                          C=p.C, zc=p.zc, A=p.A)
+        (_, _, err), = self.bus.write(self.base, 1, "header updating")
+        if err:
+            self.error = True
+            self.writes_skipped = True
+        else:
+            self.mem.write(self.base, updating.pack())
 
     def stored_map(self, r):
         return 0 if self.flush else read_map(self.mem, self.base, r)
+
+    def _write_run(self, addr, raw, what):
+        """Write a run burst by burst; a burst with an error response leaves memory unchanged."""
+        for start, count, err in self.bus.write(addr, len(raw) // BEAT, what):
+            if err:
+                self.error = True
+                self.write_failed = True
+                continue
+            offset = start - addr
+            self.mem.write(start, raw[offset:offset + count * BEAT])
 
     def combine(self, r, soft, rx_map):
         """Combined 8-bit values of every CB column (0 where neither)."""
@@ -139,31 +233,62 @@ class HarqTransfer:
         new[:p.Ncb] = soft
         new = new.reshape(ncols, p.zc)
         stored_map = self.stored_map(r)
-        for col in range(ncols):
-            stored = np.zeros(p.zc, dtype=np.int16)
-            if stored_map >> col & 1:
-                addr = column_addr(self.base, p.bg, p.zc, desc.compand, r, col)
-                width = column_beats(p.zc, desc.compand) * 64
-                stored = unpack_column(self.mem.read(addr, width), p.zc, desc.compand)
-            combined[col] = sat(stored.astype(np.int32) + new[col])
+        width = column_beats(p.zc, desc.compand) * BEAT
 
-        # Write back received columns
-        for col in columns_of(rx_map):
-            addr = column_addr(self.base, p.bg, p.zc, desc.compand, r, col)
-            self.mem.write(addr, pack_column(combined[col], p.zc, desc.compand))
+        # Step 3, stored runs; every beat of a burst with an error response counts as 0
+        for first, count in runs_of(stored_map):
+            addr = column_addr(self.base, p.bg, p.zc, desc.compand, r, first)
+            raw = self.mem.read(addr, count * width)
+            for start, beats, err in self.bus.read(addr, count * width // BEAT, f"stored block {r}"):
+                if err:
+                    self.error = True
+                    raw[start - addr:start - addr + beats * BEAT] = 0
+            for k in range(count):
+                stored = unpack_column(raw[k * width:(k + 1) * width], p.zc, desc.compand)
+                combined[first + k] = stored
+        for col in range(ncols):
+            combined[col] = sat(combined[col].astype(np.int32) + new[col])
+
+        # Step 4, received runs written back
+        if not self.writes_skipped:
+            for first, count in runs_of(rx_map):
+                addr = column_addr(self.base, p.bg, p.zc, desc.compand, r, first)
+                raw = np.concatenate([pack_column(combined[first + k], p.zc, desc.compand)
+                                      for k in range(count)])
+                self._write_run(addr, raw, f"data block {r}")
         self.new_maps.append(stored_map | rx_map)
         return combined, stored_map
 
     def finish(self):
-        """Final header and maps of a transfer whose writes all succeeded."""
+        """Steps 5 and 6: maps, then the VALID header once every write had an OKAY response."""
         p, desc = self.p, self.desc
+        if self.writes_skipped:
+            return None
+        beats = -(-p.C // 4)
+        raw = np.zeros(beats * BEAT, dtype=np.uint8)
+        for r, bitmap in enumerate(self.new_maps):
+            raw[MAP_BYTES * r:MAP_BYTES * (r + 1)] = np.frombuffer(
+                bitmap.to_bytes(MAP_BYTES, "little"), dtype=np.uint8)
+        self._write_run(self.base + MAP_OFFSET, raw, "maps")
+
+        # Map slots of blocks at or above C are not compared
+        self.mem.undefine(self.base + MAP_OFFSET + MAP_BYTES * p.C,
+                          HEADER_BYTES - MAP_OFFSET - MAP_BYTES * p.C)
+        if self.write_failed:
+            return None
         header = Header(state=VALID, ndi=desc.ndi, bg2=desc.bg2, compand=desc.compand,
                         C=p.C, zc=p.zc, A=p.A)
+        (_, _, err), = self.bus.write(self.base, 1, "header valid")
+        if err:
+            self.error = True
+            return None
         self.mem.write(self.base, header.pack())
-        self.mem.undefine(self.base + MAP_OFFSET, HEADER_BYTES - MAP_OFFSET)
-        for r, bitmap in enumerate(self.new_maps):
-            self.mem.write(self.base + MAP_OFFSET + MAP_BYTES * r, bitmap.to_bytes(MAP_BYTES, "little"))
         return header
+
+    @property
+    def writes(self):
+        """Numbers of the write bursts of this transfer."""
+        return list(range(self.first_write, self.bus.writes + 1))
 
 
 def buffer_bytes(bg, zc, C, compand):

@@ -7,7 +7,7 @@ import numpy as np
 from . import crc, tables
 from .decoder import BlockDecoder
 from .derive import derive
-from .harq import HarqTransfer
+from .harq import BusCounter, HarqTransfer
 from .memory import ByteMemory
 from .ratematch import rate_recover, scale_llrs
 
@@ -38,6 +38,9 @@ class JobOutcome:
     tb_crc_ok: bool = False
     harq_flushed: bool = False
     completion: bytes = b""
+    out_bursts: list = field(default_factory=list)
+    harq_writes: list = field(default_factory=list)
+    cmpl_write_err: bool = False
 
     @property
     def desc_err(self):
@@ -46,6 +49,14 @@ class JobOutcome:
     @property
     def len_err(self):
         return bool(self.flags >> FLAG_LEN_ERR & 1)
+
+    @property
+    def harq_err(self):
+        return bool(self.flags >> FLAG_HARQ_ERR & 1)
+
+    @property
+    def out_err(self):
+        return bool(self.flags >> FLAG_OUT_ERR & 1)
 
 
 def channel_values(p, combined):
@@ -82,14 +93,21 @@ class Subsystem:
         self.compand_build = compand_build
         self.harq = harq_mem if harq_mem is not None else ByteMemory()
         self.order_source = order_source
+        self.harq_bus = BusCounter("harq")
+        self.host_bus = BusCounter("host")
 
-    def run(self, desc, packet_llrs):
-        """Process one job; packet_llrs are every LLR of its packet's beats."""
+    def run(self, desc, packet_llrs, cmpl_addr=None):
+        """Process one job; packet_llrs are every LLR of its packet's beats.
+
+        With cmpl_addr the host write bursts (output, then the completion) are
+        numbered, so an error response of the memory model can be placed on one.
+        """
         p = derive(desc, self.z_max, self.compand_build)
         job = JobOutcome(desc=desc, params=p)
         if not p.legal:
             job.flags = 1 << FLAG_DESC_ERR
             job.completion = completion_entry(desc, job.flags, [])
+            self._completion_write(job, cmpl_addr)
             return job
 
         # Stream intake
@@ -103,7 +121,7 @@ class Subsystem:
         scaled = scale_llrs(llrs, desc.llr_scale)
 
         # Code blocks
-        transfer = HarqTransfer(self.harq, desc, p) if desc.harq_en else None
+        transfer = HarqTransfer(self.harq, desc, p, self.harq_bus) if desc.harq_en else None
         job.harq_flushed = bool(transfer.flush) if transfer else False
         decoder = BlockDecoder(p.bg, p.zc, p.Kp, p.crc_kind, desc.offset_ms, desc.ms_offset,
                                self.order_source)
@@ -126,6 +144,9 @@ class Subsystem:
                                            stored_map, active, result.bits))
         if transfer:
             transfer.finish()
+            job.harq_writes = transfer.writes
+            if transfer.error:
+                job.flags |= 1 << FLAG_HARQ_ERR
 
         # Transport-block assembly
         if p.C == 1:
@@ -138,5 +159,18 @@ class Subsystem:
             job.flags |= 1 << FLAG_TB_CRC_OK
         if all(b.crc_ok for b in job.blocks):
             job.flags |= 1 << FLAG_ALL_CB_OK
+
+        # Output bursts, then the completion
+        if cmpl_addr is not None:
+            beats = -(-len(job.out_bytes) // 64)
+            job.out_bursts = self.host_bus.write(desc.out_addr, beats, "output")
+            if any(err for _, _, err in job.out_bursts):
+                job.flags |= 1 << FLAG_OUT_ERR
         job.completion = completion_entry(desc, job.flags, job.blocks)
+        self._completion_write(job, cmpl_addr)
         return job
+
+    def _completion_write(self, job, cmpl_addr):
+        if cmpl_addr is not None:
+            (_, _, err), = self.host_bus.write(cmpl_addr, CMPL_BYTES // 64, "completion")
+            job.cmpl_write_err = err
