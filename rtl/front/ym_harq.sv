@@ -782,13 +782,18 @@ module ym_harq
   // Transport-block outcome, in order
   logic done_valid_r;
   ym_tb_done_t done_r;
+  logic stages_passed;
   logic done_ready;
   logic done_err;
 
-  assign done_ready = valid_r[d] && !done_valid_r && (
+  // Report a slot only after the read and combine stages have moved past it,
+  // a skipped slot included. A stage that marks a slot in the cycle the slot is
+  // released would otherwise leave the mark to the next transport block.
+  assign stages_passed = hdr_done_r[d] && rd_passed_r[d] && cmb_passed_r[d] && cmb_done_r[d];
+  assign done_ready = valid_r[d] && !done_valid_r && stages_passed && (
       desc_err_r[d]
-      || (!harq_en_r[d] && cmb_done_r[d])
-      || (harq_en_r[d] && hdr_done_r[d] && cmb_done_r[d] && (pend_r[d] == '0)
+      || !harq_en_r[d]
+      || ((pend_r[d] == '0)
           && ((upd_r[d] == STEP_ERR)
               || ((upd_r[d] == STEP_OK) && wr_err_r[d])
               || ((upd_r[d] == STEP_OK) && (fin_issued_r[d] == hdr_beats_r[d])
@@ -1007,15 +1012,26 @@ module ym_harq
 
   // No outcome before the transport block's write responses
   a_done_after_writes: assert property (@(posedge i_clk) disable iff (!i_rst_n || clr)
-    done_ready |-> (slot_wr_out_r[d] == '0) && (pend_r[d] == '0));
+    done_ready && !clr |-> (slot_wr_out_r[d] == '0) && (pend_r[d] == '0));
   a_no_data_before_upd: assert property (@(posedge i_clk) disable iff (!i_rst_n || clr)
-    aw_data_grant |-> upd_r[awd_slot] == STEP_OK);
+    aw_data_grant && !clr |-> upd_r[awd_slot] == STEP_OK);
   a_responses_expected: assert property (@(posedge i_clk) disable iff (!i_rst_n || clr)
-    (r_take |-> rk_valid) and (b_take |-> bk_valid));
+    (r_take && !clr |-> rk_valid) and (b_take && !clr |-> bk_valid));
   a_busy_rule: assert property (@(posedge i_clk) disable iff (!i_rst_n || clr)
-    ar_hdr_grant |-> !busy || (hdr_slot_r != h));
+    ar_hdr_grant && !clr |-> !busy || (hdr_slot_r != h));
   a_zc_limit: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     tb_take && !i_tb_harq.desc_err |-> 32'(i_tb_harq.zc) <= Z_MAX);
+
+  // A slot is released only behind every stage and allocated clean
+  a_release_passed: assert property (@(posedge i_clk) disable iff (!i_rst_n || clr)
+    done_take && !clr |-> hdr_done_r[d] && rd_passed_r[d] && cmb_passed_r[d] && cmb_done_r[d]);
+  a_alloc_clean: assert property (@(posedge i_clk) disable iff (!i_rst_n || clr)
+    tb_take && !clr |-> !hdr_done_r[alloc_ptr_r] && !rd_passed_r[alloc_ptr_r]
+                        && !cmb_passed_r[alloc_ptr_r] && !cmb_done_r[alloc_ptr_r]
+                        && (upd_r[alloc_ptr_r] == STEP_NONE) && (fin_issued_r[alloc_ptr_r] == '0));
+  a_stages_behind_done: assert property (@(posedge i_clk) disable iff (!i_rst_n || clr)
+    valid_r[d] && !clr |-> ((h == d) || hdr_done_r[d]) && ((rd_ptr_r == d) || rd_passed_r[d])
+                           && ((cmb_ptr_r == d) || cmb_passed_r[d]));
 
   // Handshake stability
   a_ar_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n || clr)

@@ -358,16 +358,19 @@ module ym_harq_comb
 
 `ifndef SYNTHESIS
   a_drain_col: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
-    o_drain_word_ready |-> (i_drain_word.col == col) && (i_drain_word.word == word_r)
-                           && (i_drain_word.col_last == last_word));
+    o_drain_word_ready && !i_clr
+      |-> (i_drain_word.col == col) && (i_drain_word.word == word_r)
+          && (i_drain_word.col_last == last_word));
   a_drain_blk_last: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
-    o_drain_word_ready && i_drain_word.blk_last |-> ((rem_r & ~col_onehot & drained_r) == '0));
+    o_drain_word_ready && i_drain_word.blk_last && !i_clr
+      |-> ((rem_r & ~col_onehot & drained_r) == '0));
   a_blk_slot: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
-    blk_take |-> (i_drain_blk.ctx.num_cb == num_cb_r) && (i_drain_blk.ctx.cb_idx == blk_r));
+    blk_take && !i_clr
+      |-> (i_drain_blk.ctx.num_cb == num_cb_r) && (i_drain_blk.ctx.cb_idx == blk_r));
   a_ch_blk_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
     o_ch_blk_valid && !i_ch_blk_ready && !i_clr |=> o_ch_blk_valid && $stable(o_ch_blk));
   a_words_in_range: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
-    state_r == CB_COLUMNS |-> rem_r != '0);
+    (state_r == CB_COLUMNS) && !i_clr |-> rem_r != '0);
 `endif
 
 endmodule

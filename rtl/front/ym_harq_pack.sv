@@ -172,9 +172,9 @@ module ym_harq_pack
   a_out_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
     o_valid && !i_ready && !i_clr |=> o_valid && $stable(o_data) && $stable(o_beat_off));
   a_fill_bound: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
-    fill_r < 4'(BEAT_UNITS));
+    !i_clr |-> fill_r < 4'(BEAT_UNITS));
   a_index_bound: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
-    accept && i_compand && !i_marker |-> index_r < i_col_beats);
+    accept && i_compand && !i_marker && !i_clr |-> index_r < i_col_beats);
 `endif
 
 endmodule

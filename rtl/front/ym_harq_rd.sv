@@ -358,9 +358,9 @@ module ym_harq_rd
   a_credit_bound: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     credit_r <= CREDIT_W'(RDB_DEPTH));
   a_rec_no_overflow: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
-    i_r_valid && i_r_last |-> rec_in_ready);
+    i_r_valid && i_r_last && !i_clr |-> rec_in_ready);
   a_pf_no_overflow: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
-    pf_inflight_r |-> pf_ready);
+    pf_inflight_r && !i_clr |-> pf_ready);
   a_burst_len: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_ar_req |-> (burst_len != '0) && (burst_len <= 5'd16));
   a_map_count: assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -207,6 +207,7 @@ module ym_harq_tb;
   int drain_gap_pct = 10;
   int ch_ready_pct = 85;
   int done_ready_pct = 70;
+  int tb_gap_pct = 0;
   bit ch_hold = 1'b0;
   bit stop_drivers = 1'b0;
   bit abort = 1'b0;
@@ -393,6 +394,8 @@ module ym_harq_tb;
       @(posedge clk);
       if (tb_valid && tb_ready && tb_q.size() > 0) void'(tb_q.pop_front());
       if (stop_drivers || tb_q.size() == 0) begin
+        tb_valid <= 1'b0;
+      end else if (!(tb_valid && !tb_ready) && ($urandom_range(0, 99) < tb_gap_pct)) begin
         tb_valid <= 1'b0;
       end else begin
         job_t j;
@@ -629,6 +632,20 @@ module ym_harq_tb;
     end
   end
 
+  // Transport blocks whose last drain word has been taken
+  bit drained [int unsigned];
+  ym_blk_t drain_cur;
+
+  always @(posedge clk) begin
+    if (rst_n && !abort) begin
+      if (drain_blk_valid && drain_blk_ready) drain_cur = drain_blk;
+      if (drain_word_valid && drain_word_ready && drain_word.blk_last
+          && drain_cur.ctx.cb_last) begin
+        drained[drain_cur.ctx.tag] = 1'b1;
+      end
+    end
+  end
+
   // Outcomes in order, each after the job's own checks
   int unsigned jobs_done = 0;
 
@@ -643,6 +660,10 @@ module ym_harq_tb;
         if (done.tag != TAG_W'(j.tag) || done.err != j.exp_err) begin
           $error("harq_done tag %0d err %0d, expected tag %0d err %0d", done.tag, done.err,
                  j.tag, j.exp_err);
+          errors++;
+        end
+        if (!j.desc_err && !drained.exists(j.tag)) begin
+          $error("harq_done of tag %0d before its blocks were taken", j.tag);
           errors++;
         end
         jobs_done++;
@@ -770,6 +791,71 @@ module ym_harq_tb;
       if (j.harq_en && !j.desc_err) note(j);
     end
     wait_all(2000000);
+  endtask
+
+  // Runs of descriptor errors and harq_en 0 records between HARQ jobs, as a
+  // front end issues them when most descriptors of a ring are rejected
+  task automatic test_skip_runs(int unsigned round);
+    longint base_x;
+    longint base_y;
+    job_t j;
+    base_x = 64'hA0000 + longint'(round) * 64'h4000;
+    base_y = base_x + 64'h2000;
+
+    // Legal harq_en 0, then five errors
+    j = make_job(base_x, 16, 1, 1'b0, 1'b0, 1'b0, 1'b0);
+    submit(j);
+    for (int unsigned i = 0; i < 5; i++) begin
+      j = make_job(base_x, 16, 1, 1'b0, 1'b0, 1'b0, i == 2);
+      j.desc_err = 1'b1;
+      submit(j);
+    end
+
+    // Legal harq_en 0, then ten errors, one naming a busy buffer
+    j = make_job(base_x, 16, 1, 1'b0, 1'b0, 1'b0, 1'b0);
+    submit(j);
+    for (int unsigned i = 0; i < 10; i++) begin
+      j = make_job(base_x, 16, 1, 1'b0, 1'b0, 1'b0, (i % 3) == 1);
+      j.desc_err = 1'b1;
+      submit(j);
+    end
+    j = make_job(base_x, 28, 1, 1'b1, 1'b0, 1'b0, 1'b0);
+    submit(j);
+
+    // HARQ jobs on one buffer with errors naming it in between
+    j = make_job(base_x, 64, 2, 1'b0, 1'b1, round[0], 1'b1);
+    submit(j);
+    for (int unsigned i = 0; i < 3; i++) begin
+      job_t e;
+      e = make_job(base_x, 64, 2, 1'b0, 1'b1, round[0], 1'b1);
+      e.desc_err = 1'b1;
+      submit(e);
+    end
+    j = make_job(base_x, 36, 1, 1'b0, 1'b0, 1'b0, 1'b0);
+    submit(j);
+    j = make_job(base_x, 64, 2, 1'b0, 1'b1, round[0], 1'b1);
+    submit(j);
+    note(j);
+
+    // harq_en 0 run, an error, and a HARQ job on a second buffer
+    for (int unsigned i = 0; i < 4; i++) begin
+      j = make_job(base_y, (i % 2 == 0) ? 16 : 28, 1, i[0], 1'b0, 1'b0, 1'b0);
+      submit(j, (i == 3) ? -1 : 0);
+    end
+    j = make_job(base_y, 16, 1, 1'b0, 1'b0, 1'b0, 1'b1);
+    j.desc_err = 1'b1;
+    submit(j);
+    j = make_job(base_y, 100, 1, 1'b1, 1'b0, 1'b1, 1'b1);
+    submit(j);
+    note(j);
+    j = make_job(base_y, 16, 1, 1'b0, 1'b0, 1'b0, 1'b0);
+    submit(j);
+    for (int unsigned i = 0; i < 6; i++) begin
+      j = make_job(base_y, 16, 1, 1'b0, 1'b0, 1'b0, i[0]);
+      j.desc_err = 1'b1;
+      submit(j);
+    end
+    wait_all();
   endtask
 
   // Throughput condition: eight blocks of 25 columns at Zc 384, stored and received
@@ -1041,6 +1127,23 @@ module ym_harq_tb;
       submit(j);
       note(j);
       wait_all();
+    end
+    compare_all();
+
+    $display("ym_harq: runs of descriptor errors and harq_en 0 records between HARQ jobs");
+    begin
+      static int done_pcts [4] = '{100, 70, 30, 100};
+      static int gap_pcts [4] = '{0, 30, 60, 50};
+      static int drain_pcts [4] = '{0, 10, 40, 0};
+      for (int unsigned round = 0; round < 4; round++) begin
+        done_ready_pct = done_pcts[round];
+        tb_gap_pct = gap_pcts[round];
+        drain_gap_pct = drain_pcts[round];
+        test_skip_runs(round);
+      end
+      done_ready_pct = 70;
+      tb_gap_pct = 0;
+      drain_gap_pct = 10;
     end
     compare_all();
 
