@@ -90,12 +90,12 @@ module ym_app
   logic [ZC_W-1:0] rot_r [KERNEL_COLS];
   logic [KERNEL_COLS-1:0] pending_r;
   logic [KERNEL_COLS-1:0] touched_r;
-  logic [KERNEL_COLS-1:0] written_r [2];
+  logic [KERNEL_COLS-1:0] written_r [4];
 
   // Final write stage of each lane
   logic [1:0] wr_valid;
   logic [1:0] lane_last;
-  logic [1:0] lane_parity;
+  logic [1:0] lane_phase [2];
   logic [$clog2(NUM_SLOTS)-1:0] lane_slot [2];
   logic [KCOL_W-1:0] wr_col [2];
   logic [ZC_W-1:0] wr_shift [2];
@@ -162,10 +162,10 @@ module ym_app
   end
 
   // Channel-buffer reads on first touch and for extension columns
-  assign o_ch_rd0_en = i_iss_fire && iss_first_touch && (i_iss_col >= COL_W'(2));
+  assign o_ch_rd0_en = i_iss_fire && iss_first_touch && (i_iss_col >= COL_W'(2)) && !rst;
   assign o_ch_rd0_side = i_blk_side[i_iss_tag];
   assign o_ch_rd0_col = i_iss_col - COL_W'(2);
-  assign o_ch_rd1_en = i_iss_fire && i_iss_ext;
+  assign o_ch_rd1_en = i_iss_fire && i_iss_ext && !rst;
   assign o_ch_rd1_side = i_blk_side[i_iss_tag];
   assign o_ch_rd1_col = i_iss_col - COL_W'(2);
 
@@ -226,7 +226,6 @@ module ym_app
   /* verilator lint_on PINCONNECTEMPTY */
 
   // Slot bookkeeping for the write phase
-  logic [KCOL_W-1:0] slot_col_r [NUM_SLOTS][MAX_DEG];
   logic [ZC_W-1:0] slot_delta_r [NUM_SLOTS][MAX_DEG];
   logic [ZC_W-1:0] slot_shift_r [NUM_SLOTS][MAX_DEG];
   logic [ROW_W-1:0] slot_row_r [NUM_SLOTS];
@@ -247,7 +246,6 @@ module ym_app
         slot_qidx_r[slot_alloc] <= i_q_wptr;
       end
       if (!i_iss_ext) begin
-        slot_col_r[o_rd_slot][i_iss_slot] <= iss_kcol;
         slot_delta_r[o_rd_slot][i_iss_slot] <= iss_delta;
         slot_shift_r[o_rd_slot][i_iss_slot] <= i_iss_shift;
       end
@@ -314,9 +312,24 @@ module ym_app
   assign lane_pop[0] = ready_valid_r[0] && lane_free_next[0];
   assign lane_pop[1] = ready_valid_r[0] && lane_free_next[1] && !lane_free_next[0];
 
+  // Kernel column of each write position, from the base graph
+  logic [KCOL_W-1:0] write_col [NUM_GRAPHS][MAX_ROWS][MAX_DEG];
+
+  for (genvar g = 0; g < int'(NUM_GRAPHS); g++) begin : g_wgraph
+    for (genvar r = 0; r < int'(MAX_ROWS); r++) begin : g_wrow
+      for (genvar k = 0; k < int'(MAX_DEG); k++) begin : g_wpos
+        assign write_col[g][r][k] = KCOL_W'(ROW_COL[g][r][WRITE_SLOT[g][r][k]]);
+      end
+    end
+  end
+
   for (genvar n = 0; n < 2; n++) begin : g_lane
-    logic [SLOT_W-1:0] w_pos;
-    logic [KCOL_W-1:0] w_col;
+    logic [SLOT_AW-1:0] seq_slot_nxt;
+    logic [DEG_W-1:0] seq_k_nxt;
+    logic [ROW_W-1:0] seq_row_nxt;
+    logic seq_bg2_nxt;
+    logic [SLOT_W-1:0] w_pos_r;
+    logic [KCOL_W-1:0] w_col_r;
     logic w_last;
     logic w_tag;
 
@@ -336,7 +349,7 @@ module ym_app
 
     logic fail_r;
     logic fail_nxt;
-    logic [ZC_W-1:0] hd_shift;
+    logic [ZC_W-1:0] hd_shift_r;
     logic [2:1] h_valid_r;
     logic [2:1] h_last_r;
     logic [2:1] h_fail_r;
@@ -361,9 +374,20 @@ module ym_app
       end
     end
 
+    // Look the next write position up a cycle ahead, so that the column select of the APP
+    // read below comes straight from a register
+    assign seq_slot_nxt = lane_pop[n] ? ready_slot_r[0] : seq_slot_r[n];
+    assign seq_k_nxt = lane_pop[n] ? '0 :
+                       ((seq_k_r[n] < DEG_W'(MAX_DEG - 1)) ? seq_k_r[n] + 1'b1 : '0);
+    assign seq_row_nxt = slot_row_r[seq_slot_nxt];
+    assign seq_bg2_nxt = i_blk_ctx[slot_tag_r[seq_slot_nxt]].bg2;
+
+    always_ff @(posedge i_clk) begin
+      w_pos_r <= WRITE_SLOT[seq_bg2_nxt][seq_row_nxt][seq_k_nxt];
+      w_col_r <= write_col[seq_bg2_nxt][seq_row_nxt][seq_k_nxt];
+    end
+
     assign w_tag = slot_tag_r[seq_slot_r[n]];
-    assign w_pos = WRITE_SLOT[i_blk_ctx[w_tag].bg2][slot_row_r[seq_slot_r[n]]][seq_k_r[n]];
-    assign w_col = slot_col_r[seq_slot_r[n]][w_pos];
     assign w_last = (seq_k_r[n] == slot_kdeg_r[seq_slot_r[n]] - 1'b1);
 
     // Second read of the column
@@ -376,10 +400,10 @@ module ym_app
       m_first_r <= {m_first_r[4:1], seq_k_r[n] == '0};
       m_last_r <= {m_last_r[4:1], w_last};
       m_tag_r <= {m_tag_r[4:1], w_tag};
-      m_col_r[1] <= w_col;
-      m_shift_r[1] <= slot_shift_r[seq_slot_r[n]][w_pos];
+      m_col_r[1] <= w_col_r;
+      m_shift_r[1] <= slot_shift_r[seq_slot_r[n]][w_pos_r];
       m_slot_r[1] <= seq_slot_r[n];
-      m_pos_r[1] <= w_pos;
+      m_pos_r[1] <= w_pos_r;
       m_iter_r[1] <= slot_iter_r[seq_slot_r[n]];
       m_qidx_r[1] <= slot_qidx_r[seq_slot_r[n]];
       for (int i = 2; i <= 5; i++) begin
@@ -390,8 +414,8 @@ module ym_app
         m_iter_r[i] <= m_iter_r[i-1];
         m_qidx_r[i] <= m_qidx_r[i-1];
       end
-      m_delta_r <= slot_delta_r[seq_slot_r[n]][w_pos];
-      ln1_data_r <= app_r[w_col];
+      m_delta_r <= slot_delta_r[seq_slot_r[n]][w_pos_r];
+      ln1_data_r <= app_r[w_col_r];
     end
 
     /* verilator lint_off PINCONNECTEMPTY */  // The lane carries its own valid bits
@@ -410,11 +434,12 @@ module ym_app
     );
     /* verilator lint_on PINCONNECTEMPTY */
 
-    assign o_ln_valid[n] = m_valid_r[3];
-    assign o_ln_first[n] = m_first_r[3];
-    assign o_ln_last[n] = m_last_r[3];
-    assign o_ln_pos[n] = m_pos_r[3];
-    assign o_ln_slot[n] = m_slot_r[3];
+    // Lane fields lead the rotated data by one cycle
+    assign o_ln_valid[n] = m_valid_r[2];
+    assign o_ln_first[n] = m_first_r[2];
+    assign o_ln_last[n] = m_last_r[2];
+    assign o_ln_pos[n] = m_pos_r[2];
+    assign o_ln_slot[n] = m_slot_r[2];
 
     // Write back five cycles after the second read
     assign wr_valid[n] = i_ln_valid[n];
@@ -422,7 +447,7 @@ module ym_app
     assign wr_shift[n] = m_shift_r[5];
 
     assign fail_nxt = (m_first_r[5] ? 1'b0 : fail_r) | i_ln_parity_fail[n] |
-                      (i_ln_change[n] && written_r[m_iter_r[5][0]][m_col_r[5]]);
+                      (i_ln_change[n] && written_r[lane_phase[n]][m_col_r[5]]);
 
     always_ff @(posedge i_clk) begin
       if (wr_valid[n]) fail_r <= fail_nxt;
@@ -430,10 +455,15 @@ module ym_app
 
     assign lane_last[n] = m_last_r[5];
     assign lane_slot[n] = m_slot_r[5];
-    assign lane_parity[n] = m_iter_r[5][0];
+
+    // Track written columns per block and iteration parity, because the dropped speculative
+    // iteration of a block still writes while the next block runs its first iteration
+    assign lane_phase[n] = {m_tag_r[5], m_iter_r[5][0]};
 
     // Undo the row rotation of the hard decisions
-    assign hd_shift = (m_shift_r[5] == '0) ? '0 : i_blk_ctx[m_tag_r[5]].zc - m_shift_r[5];
+    always_ff @(posedge i_clk) begin
+      hd_shift_r <= (m_shift_r[4] == '0) ? '0 : i_blk_ctx[m_tag_r[4]].zc - m_shift_r[4];
+    end
 
     /* verilator lint_off PINCONNECTEMPTY */  // The lane carries its own valid bits
     ym_shift #(
@@ -445,7 +475,7 @@ module ym_app
       .i_valid(wr_valid[n]),
       .i_data(i_ln_hd[n]),
       .i_zc(i_blk_ctx[m_tag_r[5]].zc),
-      .i_shift(hd_shift),
+      .i_shift(hd_shift_r),
       .o_valid(),
       .o_data(o_hd_data[n])
     );
@@ -509,20 +539,19 @@ module ym_app
     if (rst) begin
       pending_r <= '0;
       touched_r <= '0;
-      written_r[0] <= '0;
-      written_r[1] <= '0;
+      for (int i = 0; i < 4; i++) written_r[i] <= '0;
     end else begin
       logic [KERNEL_COLS-1:0] pending;
-      logic [KERNEL_COLS-1:0] written [2];
+      logic [KERNEL_COLS-1:0] written [4];
       pending = pending_r;
       written = written_r;
       for (int n = 0; n < 2; n++) begin
         if (wr_valid[n]) begin
           pending[wr_col[n]] = 1'b0;
-          written[lane_parity[n]][wr_col[n]] = 1'b1;
+          written[lane_phase[n]][wr_col[n]] = 1'b1;
         end
       end
-      if (i_iss_fire && i_iss_first && i_iss_iter_first) written[i_iss_iter[0]] = '0;
+      if (i_iss_fire && i_iss_first && i_iss_iter_first) written[{i_iss_tag, i_iss_iter[0]}] = '0;
       if (i_iss_fire && !i_iss_ext) begin
         pending[iss_kcol] = 1'b1;
         touched_r <= (i_iss_blk_first ? '0 : touched_r) | (KERNEL_COLS'(1) << iss_kcol);

@@ -30,7 +30,7 @@ module ym_cnu
   // Rotated read data, three cycles after issue
   input  logic [Z_MAX*APP_W-1:0] i_rd_data,
 
-  // Write lanes, rotated APP data
+  // Write lanes, rotated APP data one cycle after the lane fields
   input  logic [1:0] i_ln_valid,
   input  logic [1:0] i_ln_first,
   input  logic [1:0] i_ln_last,
@@ -49,11 +49,12 @@ module ym_cnu
   localparam int unsigned SLOT_AW = $clog2(NUM_SLOTS);
   localparam int unsigned SIGN_AW = $clog2(SIGN_DEPTH);
   localparam int unsigned MAG_W = LLR_W - 1;
-  localparam int unsigned REC_W = 2 * C2V_W + SLOT_W;
+  localparam int unsigned MAG_STORE_W = $clog2(C2V_MAX + 1);
+  localparam int unsigned REC_W = 2 * MAG_STORE_W + SLOT_W;
 
   typedef struct packed {
-    logic [C2V_W-1:0] min1;
-    logic [C2V_W-1:0] min2;
+    logic [MAG_STORE_W-1:0] min1;
+    logic [MAG_STORE_W-1:0] min2;
     logic [SLOT_W-1:0] idx;
   } rec_t;
 
@@ -80,12 +81,12 @@ module ym_cnu
 
   function automatic logic signed [APP_W:0] c2v_value(input rec_t rec, input logic sign,
                                                       input logic [SLOT_W-1:0] pos);
-    logic [C2V_W-1:0] mag;
+    logic [MAG_STORE_W-1:0] mag;
     mag = (rec.idx == pos) ? rec.min2 : rec.min1;
     return sign ? -(APP_W + 1)'(mag) : (APP_W + 1)'(mag);
   endfunction
 
-  function automatic logic [C2V_W-1:0] scale(input logic [MAG_W-1:0] mag, input logic offset_ms,
+  function automatic logic [MAG_STORE_W-1:0] scale(input logic [MAG_W-1:0] mag, input logic offset_ms,
                                              input logic [3:0] beta);
     logic [MAG_W+1:0] value;
     if (offset_ms) begin
@@ -93,7 +94,7 @@ module ym_cnu
     end else begin
       value = ((MAG_W + 2)'(mag) + ((MAG_W + 2)'(mag) << 1)) >> 2;
     end
-    return (value > (MAG_W + 2)'(C2V_MAX)) ? C2V_W'(C2V_MAX) : value[C2V_W-1:0];
+    return (value > (MAG_W + 2)'(C2V_MAX)) ? MAG_STORE_W'(C2V_MAX) : value[MAG_STORE_W-1:0];
   endfunction
 
   function automatic logic [MAG_W-1:0] magnitude(input logic signed [APP_W-1:0] value);
@@ -117,15 +118,17 @@ module ym_cnu
   logic [Z_MAX*REC_W-1:0] rec_wdata;
   logic [Z_MAX*REC_W-1:0] rec_rdata;
 
+  // Keep the RAM ports idle during reset, because their enables come from registers that
+  // hold power-up values until the first reset edge
   ym_ram_1r1w #(
     .WIDTH(Z_MAX * REC_W),
     .DEPTH(MAX_ROWS)
   ) u_rec_store (
     .i_clk(i_clk),
-    .i_we(rec_we),
+    .i_we(rec_we && !rst),
     .i_waddr(rec_waddr),
     .i_wdata(rec_wdata),
-    .i_re(i_rd_fire && i_rd_first),
+    .i_re(i_rd_fire && i_rd_first && !rst),
     .i_raddr(i_rd_row),
     .o_rdata(rec_rdata)
   );
@@ -144,10 +147,10 @@ module ym_cnu
       .DEPTH(SIGN_DEPTH)
     ) u_sign_store (
       .i_clk(i_clk),
-      .i_we(sign_we[b]),
+      .i_we(sign_we[b] && !rst),
       .i_waddr(sign_waddr[b]),
       .i_wdata(sign_wdata[b]),
-      .i_re(i_rd_fire && !i_rd_ext),
+      .i_re(i_rd_fire && !i_rd_ext && !rst),
       .i_raddr(i_rd_sign_addr),
       .o_rdata(sign_rdata[b])
     );
@@ -219,6 +222,17 @@ module ym_cnu
     end
   end
 
+  // Select the old record and carry the old signs ahead of the data, so that the v2c stage
+  // sees them straight from registers
+  rec_t rd_old_r [Z_MAX];
+  logic [Z_MAX-1:0] rd_sign_r [1:2];
+
+  always_ff @(posedge i_clk) begin
+    rd_sign_r[1] <= rd_bank_r ? sign_rdata[1] : sign_rdata[0];
+    rd_sign_r[2] <= rd_sign_r[1];
+    for (int l = 0; l < int'(Z_MAX); l++) rd_old_r[l] <= slot_old_r[rd_slot_r[1]][l];
+  end
+
   // Form v2c three cycles after issue
   logic [Z_MAX*APP_W-1:0] v2c_r;
   logic signed [APP_W-1:0] rd_v2c [Z_MAX];
@@ -231,8 +245,7 @@ module ym_cnu
         rd_v2c[l] = value;
       end else begin
         rd_v2c[l] = sat_add((APP_W + 1)'(value),
-                            -c2v_value(slot_old_r[rd_slot_r[2]][l],
-                                       slot_sign_r[rd_slot_r[2]][rd_pos_r[2]][l], rd_pos_r[2]));
+                            -c2v_value(rd_old_r[l], rd_sign_r[2][l], rd_pos_r[2]));
       end
     end
   end
@@ -354,6 +367,13 @@ module ym_cnu
 
   // Write lanes: recompute v2c, then the new APP value
   for (genvar n = 0; n < 2; n++) begin : g_lane
+    logic ln3_valid_r;
+    logic ln3_first_r;
+    logic ln3_last_r;
+    logic [SLOT_W-1:0] ln3_pos_r;
+    logic [SLOT_AW-1:0] ln3_slot_r;
+    rec_t ln3_old_r [Z_MAX];
+    logic [Z_MAX-1:0] ln3_sign_r;
     logic ln4_valid_r;
     logic ln4_first_r;
     logic ln4_last_r;
@@ -367,24 +387,40 @@ module ym_cnu
     logic [Z_MAX-1:0] parity_nxt;
     logic [Z_MAX*APP_W-1:0] new_app;
     logic [Z_MAX-1:0] mask;
+    logic [Z_MAX-1:0] change_lanes_r;
+    logic [Z_MAX-1:0] parity_lanes_r;
+
+    // Select the old record and signs of the column while its data is in the shift network
+    always_ff @(posedge i_clk) begin
+      if (rst) begin
+        ln3_valid_r <= 1'b0;
+      end else begin
+        ln3_valid_r <= i_ln_valid[n];
+      end
+      ln3_first_r <= i_ln_first[n];
+      ln3_last_r <= i_ln_last[n];
+      ln3_pos_r <= i_ln_pos[n];
+      ln3_slot_r <= i_ln_slot[n];
+      ln3_sign_r <= slot_sign_r[i_ln_slot[n]][i_ln_pos[n]];
+      for (int l = 0; l < int'(Z_MAX); l++) ln3_old_r[l] <= slot_old_r[i_ln_slot[n]][l];
+    end
 
     always_ff @(posedge i_clk) begin
       if (rst) begin
         ln4_valid_r <= 1'b0;
       end else begin
-        ln4_valid_r <= i_ln_valid[n];
+        ln4_valid_r <= ln3_valid_r;
       end
-      ln4_first_r <= i_ln_first[n];
-      ln4_last_r <= i_ln_last[n];
-      ln4_pos_r <= i_ln_pos[n];
-      ln4_slot_r <= i_ln_slot[n];
+      ln4_first_r <= ln3_first_r;
+      ln4_last_r <= ln3_last_r;
+      ln4_pos_r <= ln3_pos_r;
+      ln4_slot_r <= ln3_slot_r;
       for (int l = 0; l < int'(Z_MAX); l++) begin
         logic signed [APP_W-1:0] value;
         value = i_ln_data[n][l*APP_W+:APP_W];
         ln4_old_hd_r[l] <= value[APP_W-1];
         ln4_v2c_r[l*APP_W+:APP_W] <= sat_add((APP_W + 1)'(value),
-            -c2v_value(slot_old_r[i_ln_slot[n]][l], slot_sign_r[i_ln_slot[n]][i_ln_pos[n]][l],
-                       i_ln_pos[n]));
+            -c2v_value(ln3_old_r[l], ln3_sign_r[l], ln3_pos_r));
       end
     end
 
@@ -415,12 +451,16 @@ module ym_cnu
       if (ln4_valid_r) parity_r <= parity_nxt;
       o_ln_app[n] <= new_app;
       o_ln_hd[n] <= new_hd;
-      o_ln_change[n] <= |((new_hd ^ ln4_old_hd_r) & mask);
-      o_ln_parity_fail[n] <= ln4_last_r && (|((parity_nxt ^ slot_ext_hd_r[ln4_slot_r]) & mask));
+      change_lanes_r <= (new_hd ^ ln4_old_hd_r) & mask;
+      parity_lanes_r <= ln4_last_r ? ((parity_nxt ^ slot_ext_hd_r[ln4_slot_r]) & mask) : '0;
       sign_waddr[n] <= slot_sign_base_r[ln4_slot_r] + SIGN_AW'(ln4_pos_r);
       sign_wdata[n] <= new_sign;
       sign_wrow[n] <= slot_row_r[ln4_slot_r];
     end
+
+    // Reduce over the lanes after the register, off the adder path
+    assign o_ln_change[n] = |change_lanes_r;
+    assign o_ln_parity_fail[n] = |parity_lanes_r;
   end
 
   // Remember which bank holds each row's signs

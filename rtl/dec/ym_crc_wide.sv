@@ -76,17 +76,47 @@ module ym_crc_wide
     end
   end
 
-  // Multiply two residues modulo the selected polynomial
-  function automatic logic [CRC_W-1:0] mul_mod(input logic [CRC_W-1:0] a,
-                                               input logic [CRC_W-1:0] b, input logic [1:0] sel);
-    logic [CRC_W:0] acc;
-    acc = '0;
-    for (int i = int'(CRC_W) - 1; i >= 0; i--) begin
-      acc = times_x(acc, sel);
-      if (b[i]) acc = acc ^ {1'b0, a};
+  // Bit j of x^k mod g for every product term k
+  localparam int unsigned PROD_W = 2 * CRC_W - 1;
+
+  function automatic logic [PROD_W-1:0] reduce_mask(input logic [1:0] p, input logic [4:0] j);
+    logic [PROD_W-1:0] mask;
+    logic [CRC_W:0] power;
+    power = 1;
+    for (int k = 0; k < int'(PROD_W); k++) begin
+      mask[k] = power[j];
+      power = times_x(power, p);
     end
-    return acc[CRC_W-1:0];
+    return mask;
   endfunction
+
+  logic [PROD_W-1:0] reduce_masks [NUM_POLY][CRC_W];
+
+  for (genvar p = 0; p < int'(NUM_POLY); p++) begin : g_reduce
+    for (genvar j = 0; j < int'(CRC_W); j++) begin : g_bit
+      localparam logic [PROD_W-1:0] MASK = reduce_mask(2'(p), 5'(j));
+      assign reduce_masks[p][j] = MASK;
+    end
+  end
+
+  // Multiply two residues as a carry-less product and a constant reduction, so that the
+  // Horner step is two balanced XOR trees rather than a 24-step chain
+  function automatic logic [PROD_W-1:0] clmul(input logic [CRC_W-1:0] a,
+                                             input logic [CRC_W-1:0] b);
+    logic [PROD_W-1:0] prod;
+    for (int k = 0; k < int'(PROD_W); k++) begin
+      logic [CRC_W-1:0] terms;
+      terms = '0;
+      for (int i = 0; i < int'(CRC_W); i++) begin
+        if ((k >= i) && (k - i < int'(CRC_W))) terms[i] = b[i] && a[k-i];
+      end
+      prod[k] = ^terms;
+    end
+    return prod;
+  endfunction
+
+  logic [PROD_W-1:0] product;
+  logic [CRC_W-1:0] reduced [NUM_POLY];
 
   logic running_r;
   logic [4:0] index_r;
@@ -166,6 +196,14 @@ module ym_crc_wide
   end
 
   // Stage 3: Horner step over the columns
+  assign product = clmul(acc_r, step_r);
+
+  for (genvar p = 0; p < int'(NUM_POLY); p++) begin : g_residue
+    for (genvar j = 0; j < int'(CRC_W); j++) begin : g_bit
+      assign reduced[p][j] = ^(product & reduce_masks[p][j]);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     logic [CRC_W-1:0] acc;
     if (!i_rst_n || i_clr) begin
@@ -177,7 +215,7 @@ module ym_crc_wide
       if (i_start) begin
         acc_r <= '0;
       end else if (s2_valid_r) begin
-        acc = mul_mod(acc_r, step_r, sel_r) ^ s2_term_r;
+        acc = reduced[sel_r] ^ s2_term_r;
         acc_r <= acc;
         if (s2_last_r) begin
           done_r <= 1'b1;

@@ -290,7 +290,7 @@ module ym_dec
     .o_busy(term_busy)
   );
 
-  assign o_issue = iss_fire;
+  assign o_issue = iss_fire && i_rst_n && !i_srst_clear;
   assign o_busy = sched_busy || app_busy || term_busy;
 
 `ifndef SYNTHESIS

@@ -65,12 +65,21 @@ module ym_sched
     return SIGN_AW'(sum);
   endfunction
 
-  logic [SIGN_AW-1:0] sign_base_w [NUM_GRAPHS][MAX_ROWS];
+  // Tables in read order, so that one lookup gives each field of a circulant
+  logic [COL_W-1:0] read_col [NUM_GRAPHS][MAX_ROWS][MAX_DEG];
+  logic [ZC_W-1:0] read_value [NUM_GRAPHS][NUM_SETS][MAX_ROWS][MAX_DEG];
+  logic [SIGN_AW-1:0] read_sign [NUM_GRAPHS][MAX_ROWS][MAX_DEG];
 
   for (genvar g = 0; g < int'(NUM_GRAPHS); g++) begin : g_graph
     for (genvar r = 0; r < int'(MAX_ROWS); r++) begin : g_row
       localparam logic [SIGN_AW-1:0] BASE = sign_base(1'(g), r);
-      assign sign_base_w[g][r] = BASE;
+      for (genvar k = 0; k < int'(MAX_DEG); k++) begin : g_read
+        assign read_col[g][r][k] = ROW_COL[g][r][READ_SLOT[g][r][k]];
+        assign read_sign[g][r][k] = BASE + SIGN_AW'(READ_SLOT[g][r][k]);
+        for (genvar i = 0; i < int'(NUM_SETS); i++) begin : g_set
+          assign read_value[g][i][r][k] = ROW_SHIFT[g][i][r][READ_SLOT[g][r][k]];
+        end
+      end
     end
   end
 
@@ -334,14 +343,12 @@ module ym_sched
       rom_valid_r <= gen_emit;
     end
     if (adv) begin
-      logic [SLOT_W-1:0] slot;
-      slot = READ_SLOT[gen_bg2_r][gen_row_r][gen_k_r];
       rom_circ_r <= gen_circ;
-      rom_slot_r <= slot;
-      rom_col_r <= ROW_COL[gen_bg2_r][gen_row_r][slot];
-      rom_value_r <= ROW_SHIFT[gen_bg2_r][gen_ils_r][gen_row_r][slot];
+      rom_slot_r <= READ_SLOT[gen_bg2_r][gen_row_r][gen_k_r];
+      rom_col_r <= read_col[gen_bg2_r][gen_row_r][gen_k_r];
+      rom_value_r <= read_value[gen_bg2_r][gen_ils_r][gen_row_r][gen_k_r];
       rom_kdeg_r <= ROW_KERNEL_DEG[gen_bg2_r][gen_row_r];
-      rom_sign_r <= sign_base_w[gen_bg2_r][gen_row_r] + SIGN_AW'(slot);
+      rom_sign_r <= read_sign[gen_bg2_r][gen_row_r][gen_k_r];
     end
   end
 
@@ -434,7 +441,7 @@ module ym_sched
     release_side_r <= {release_side_r[0], side_r[iss_circ_r.tag]};
   end
 
-  assign o_dec_release = release_pipe_r[1];
+  assign o_dec_release = release_pipe_r[1] && !rst;
   assign o_dec_release_side = release_side_r[1];
 
   assign o_busy = nxt_valid_r || gen_active_r || rom_valid_r || mod_valid_r || iss_valid_r;

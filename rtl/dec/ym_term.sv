@@ -211,7 +211,7 @@ module ym_term
   assign finish = crc_done && ((pend_et_r && pass) || pend_max_r);
   assign o_flush_valid = crc_done && pend_et_r && pass;
   assign o_flush_tag = pend_tag_r;
-  assign o_iter_done = crc_done;
+  assign o_iter_done = crc_done && !rst;
 
   // Result hand-off from the frozen snapshot
   typedef enum logic [1:0] {
@@ -257,11 +257,12 @@ module ym_term
     end
   end
 
-  assign o_dec_res_valid = (out_state_r == OUT_RES);
+  // Hold the outputs low in the cycles of a reset
+  assign o_dec_res_valid = (out_state_r == OUT_RES) && !rst;
   assign o_dec_res.ctx = i_blk_ctx[out_tag_r];
   assign o_dec_res.crc_ok = out_crc_ok_r;
   assign o_dec_res.iters = out_iters_r;
-  assign o_dec_col_valid = (out_state_r == OUT_COLS);
+  assign o_dec_col_valid = (out_state_r == OUT_COLS) && !rst;
   assign o_dec_col_data = snap_r[out_col_r];
   assign o_dec_col_index = out_col_r;
   assign o_dec_col_last = (out_col_r == out_num_cols - 1'b1);
