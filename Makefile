@@ -115,3 +115,8 @@ model:
 	  && $(BUILD)/model/$$m > $(BUILD)/model/$$m.log 2>&1; \
 	  tail -n 3 $(BUILD)/model/$$m.log; grep -q "No error found" $(BUILD)/model/$$m.log || exit 1; \
 	done
+
+# Planted one-line faults, each run against its own test
+.PHONY: mutants
+mutants:
+	$(PYTHON) dv/mutants/run.py --jobs $(JOBS)

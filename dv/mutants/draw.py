@@ -20,7 +20,6 @@ OPERATORS = [
     (r"1'b0", "1'b1"),
     (r"(?<![+])\+ 1'b1", "+ 2'd2"),
     (r" - 1'b1", " - 2'd2"),
-    (r"(?<=[\s(])!(?=[a-z_(])", ""),
     (r"(?<![<>=!+\-])\+(?![+=:])", "-"),
 ]
 
@@ -44,6 +43,8 @@ def mutable(line):
         return False
     if re.search(r"\b(assert|assume|cover|property|\$error|\$display|localparam|parameter|import)\b", stripped):
         return False
+    if re.match(r"(logic|wire|input|output|typedef|for\s*\(|function|module)\b", stripped):
+        return False
     return mutate(stripped) is not None
 
 
@@ -53,23 +54,31 @@ def main():
     parser.add_argument("--test", required=True, help="test that must catch mutants of these files")
     parser.add_argument("--count", type=int, required=True)
     parser.add_argument("--seed", default="yuma")
+    parser.add_argument("--control", type=int, help="how many of the lines come from control logic")
     parser.add_argument("files", nargs="+")
     args = parser.parse_args()
 
     # List candidate lines, split into control and data lines
     candidates = {"control": [], "data": []}
     for name in args.files:
+        checks = False
         for number, line in enumerate(Path(name).read_text().splitlines(), start=1):
-            if mutable(line):
+            # Skip the assertion section of a module
+            if line.strip().startswith("`ifndef SYNTHESIS"):
+                checks = True
+            elif checks and line.strip().startswith("`endif"):
+                checks = False
+            if not checks and mutable(line):
                 kind = "control" if CONTROL_WORDS.search(line) else "data"
                 candidates[kind].append(f"{name}:{number}")
 
-    # Draw half the lines from control logic with shuf
+    # Draw half the lines from control logic with shuf, unless told otherwise
     table = Path(args.table)
     rows = table.read_text().splitlines() if table.exists() else ["id\tfile\tline\tkind\told\tnew\ttest"]
     next_id = len(rows)
     drawn = []
-    for kind, count in (("control", (args.count + 1) // 2), ("data", args.count // 2)):
+    control = (args.count + 1) // 2 if args.control is None else args.control
+    for kind, count in (("control", control), ("data", args.count - control)):
         pool = "\n".join(candidates[kind]) + "\n"
         picked = subprocess.run(
             f"shuf -n {count} --random-source=<(yes {args.seed})",

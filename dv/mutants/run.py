@@ -2,6 +2,7 @@
 """Apply each mutant of the table to a copy of the tree and run its test."""
 
 import argparse
+import concurrent.futures
 import shutil
 import subprocess
 import sys
@@ -58,6 +59,7 @@ def main():
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--waivers", default="dv/mutants/waivers.tsv")
     parser.add_argument("--build", default="build/mutants")
+    parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("ids", nargs="*")
     args = parser.parse_args()
 
@@ -71,14 +73,20 @@ def main():
     build = Path(args.build)
     build.mkdir(parents=True, exist_ok=True)
     outcomes = {}
-    for row in rows:
-        outcome = run_one(row, build)
-        outcomes[row["id"]] = outcome
-        print(f"{row['id']} {row['file']}:{row['line']} '{row['old']}' -> '{row['new']}' "
-              f"[{row['test']}]: {outcome}", flush=True)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {pool.submit(run_one, row, build): row for row in rows}
+        for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            outcome = future.result()
+            outcomes[row["id"]] = outcome
+            print(f"{row['id']} {row['file']}:{row['line']} '{row['old']}' -> '{row['new']}' "
+                  f"[{row['test']}]: {outcome}", flush=True)
 
     killed = sum(1 for o in outcomes.values() if o == "killed")
     bad = [i for i, o in outcomes.items() if o != "killed" and i not in waived]
+    if len(waived) > 2:
+        print(f"mutants: {len(waived)} waivers, at most 2 are allowed")
+        return 1
     print(f"mutants: {killed} killed of {len(outcomes)}, {len(bad)} not killed and not waived")
     print(f"mutants: {killed} passed, {len(bad)} failed")
     return 1 if bad else 0
