@@ -90,6 +90,8 @@ FORCE:
 ci:
 	$(MAKE) --no-print-directory lint
 	$(MAKE) --no-print-directory elab
+	$(MAKE) --no-print-directory formal
+	$(MAKE) --no-print-directory mutants
 	$(MAKE) --no-print-directory test
 
 # Formal proofs; an undecided proof fails

@@ -84,6 +84,8 @@ module ym_divider
     i_start && !busy_r |-> i_bits != '0 && 32'(i_bits) <= DIVIDEND_W);
   a_no_restart: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_start |-> !busy_r);
+  a_result_hold: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !busy_r && !i_start |=> $stable(o_quotient) && $stable(o_remainder));
 `endif
 
 endmodule
