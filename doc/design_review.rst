@@ -4,9 +4,9 @@ Design review
 The architecture was reviewed before design work by reviewers who had no
 part in it and saw only the requirements and the architecture. Each row is
 a fault that was shown with a concrete case, and the architecture and the
-interface specification contain its fix. Rows DR-12 to DR-14 were found
-while the interface specification was written. The test names refer to the
-test plan.
+interface specification contain its fix. Rows DR-12 to DR-14 come from a
+second review of the plan against the requirements, done the same way. Each
+test name is a result of ``make test`` unless another target is named.
 
 .. list-table::
    :header-rows: 1
@@ -26,8 +26,8 @@ test plan.
      - High
      - One process header per HARQ buffer. The flush decision is taken once
        per transport block and applies to all its blocks.
-     - ``dr1_ndi_per_tb``
-     - not yet covered
+     - ``top-dr1_sequence`` (make test)
+     - yes, passes
    * - DR-2
      - A transmission on rv0 is followed at once by rv2 on the same buffer.
        The second header read is issued after the last data-write response
@@ -37,9 +37,8 @@ test plan.
      - The buffer is busy from the moment its transport block enters the
        HARQ unit until its final header write has its response. A later
        descriptor naming it waits, header read included.
-     - ``dr2_header_race`` with swept HARQ latency, message-level protocol
-       model
-     - not yet covered
+     - ``top-dr2_back_to_back_lat4``, ``_lat40``, ``_lat120`` and ``_lat300`` (make test); message model (make model)
+     - yes, passes
    * - DR-3
      - A soft reset lands at beat 100 of a 300-beat packet. Beat 101 is taken
        as a packet start, its tag mismatches, intake halts, and every further
@@ -48,8 +47,8 @@ test plan.
      - The in-packet flag survives a soft reset, so the cut packet is dropped
        up to TLAST. A wrong tag drops its packet to TLAST and is reported
        instead of halting intake.
-     - ``dr3_srst_mid_packet``, ``dr3_wrong_tag``
-     - not yet covered
+     - ``top-dr3_srst_mid_packet`` and ``top-tag_mismatch`` (make test); soft-reset phases of ``unit-ym_ingress``
+     - yes, passes
    * - DR-4
      - A chase retransmission has written combined columns 2 to 14 when a
        soft reset hits before the header write. The resubmitted job adds the
@@ -59,8 +58,8 @@ test plan.
      - The header is written as UPDATING before the first data write, and
        as VALID only after every data write has an OKAY response, so an
        interrupted update flushes on the next use.
-     - ``dr4_srst_writeback``, ``dr4_harq_write_err``
-     - not yet covered
+     - ``top-dr4_srst_harq_writeback``, ``top-dr4_harq_write_err`` and ``top-harq_valid_write_err`` (make test)
+     - yes, passes
    * - DR-5
      - In the throughput case the sign store must serve the next layer's
        reads together with the current layer's second read and write, which
@@ -71,8 +70,8 @@ test plan.
      - Each layer's old record and signs are held in flops from its read
        phase to its write phase, and the sign store is 1R1W per issue slot,
        banked by slot.
-     - ``perf_throughput``, ``perf_all_ext``, ``dual_issue_equiv``
-     - not yet covered
+     - ``top-throughput`` with the cycle count (make test), PERF lines of ``unit-ym_dec``
+     - single issue only; dual issue is not built
    * - DR-6
      - Row 4 sends its extension column a c2v of +20 after a v2c of +10. In
        the second iteration the v2c was computed as 10 - 20 = -10, which
@@ -80,16 +79,16 @@ test plan.
      - High
      - The v2c of an extension column is its channel LLR, and its hard
        decision for the row parity is the sign of ch + c2v_new.
-     - ``ext_all_active``, model error-rate comparison
-     - not yet covered
+     - ``unit-ym_dec`` blocks with every extension row active over several iterations; low-rate top-level cases
+     - bit-exact runs pass; the error-rate comparison was not run
    * - DR-7
      - The last core row writes 19 columns from cycle t + 8 to t + 26 while
        row 4 is due to write at t + 17. Issue stalls only on pending bits,
        so two writes reach the single APP write port in one cycle.
      - High
      - Two write lanes, and a pending bit clears only at the actual write.
-     - Write-lane and pending-bit assertions in every top-level test
-     - not yet covered
+     - ``a_lane_distinct``, ``a_write_pending`` and ``a_lane_pop`` in ym_app, run in every top-level and decoder test
+     - yes, passes
    * - DR-8
      - Block 2 of a transport block reads its first core row from the
        channel buffer, but the write path recomputes v2c from the APP array,
@@ -98,8 +97,8 @@ test plan.
      - A first touch loads the channel value into the APP array through a
        load port, after any pending write of the previous block to that
        column.
-     - ``back_to_back``
-     - not yet covered
+     - ``top-multi_block``, ``top-dr1_sequence`` and ``top-throughput`` (make test)
+     - yes, passes
    * - DR-9
      - Every BG1 row holds column 0 or column 1, so sharing transitions
        cannot be avoided. The best hand-built order spends about 39 stall
@@ -108,16 +107,16 @@ test plan.
      - Medium
      - A write-to-read bypass, a second write lane, and a generated layer
        order checked against the cycle-accurate schedule model.
-     - ``perf_all_ext`` in a ``DUAL_ISSUE`` = 0 build
-     - not yet covered
+     - PERF line of ``unit-ym_dec`` with every BG1 row active (single issue); the schedule model of ``rtl/gen``
+     - yes, 334 cycles per iteration
    * - DR-10
      - rv0 with E 9600 makes the kernel final, and two pre-iterations of
        about 81 cycles each on top of 6 fixed iterations give about 712
        cycles per block.
      - Medium
      - Pre-iterations run only when early termination is enabled.
-     - ``perf_throughput``, ``preiter_no_early_term``
-     - not yet covered
+     - ``top-throughput`` (early termination off) and ``top-early_term_off`` (pre-iteration counts 0 and 2 give the same result)
+     - yes, passes
    * - DR-11
      - Each burst holds its slot for 120 + 16 cycles, so eight slots carry
        128 beats per 136 cycles and the 150-beat write-back takes about 158
@@ -125,8 +124,8 @@ test plan.
      - Low
      - The budget uses 128 beats per 136 cycles. The 704-cycle target is
        still met.
-     - ``perf_throughput`` reports the HARQ streaming rate
-     - not yet covered
+     - ``top-throughput`` at 120-cycle latency
+     - the block rate is measured; the HARQ streaming rate is not reported on its own
    * - DR-12
      - A new-data job follows an old transport block on the same buffer, but
        the NDI toggle never reached the HARQ unit (a lost grant, or a buffer
@@ -137,8 +136,8 @@ test plan.
      - The descriptor's ``harq_flush`` bit, which software sets for every
        first transmission, forces a flush. A flush is also forced when the
        stored bg2, Zc, C, A or compand differs from the descriptor's.
-     - ``harq_flush_bit``, ``harq_param_mismatch``
-     - not yet covered
+     - ``top-harq_flush_param_change`` (make test)
+     - yes, passes
    * - DR-13
      - A soft reset arrives while a HARQ write burst has its address issued
        and waits for data from a channel buffer that the quiesced decoder
@@ -147,8 +146,8 @@ test plan.
      - High
      - The HARQ unit and the output unit issue a write address only when
        every data beat of that burst is held in their own write buffer.
-     - ``srst_harq_burst``, ``dr4_srst_writeback``
-     - not yet covered
+     - ``top-dr13_srst_cmpl_full`` (make test)
+     - yes, passes
    * - DR-14
      - Software writes ``DESC_PROD`` while a soft reset is in progress. The
        write lands before the clear and is lost, or after a partial clear
@@ -158,5 +157,5 @@ test plan.
      - The soft reset clears the producer and fetch indices of both rings,
        and the register slave holds off every write until the soft reset has
        ended.
-     - ``srst_doorbell``
-     - not yet covered
+     - register test of ``unit-ym_front`` (writes held off during a soft reset, indices cleared)
+     - yes, passes
