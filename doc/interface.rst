@@ -170,10 +170,12 @@ Port                         Dir    Width  Description
 Bus rules
 ---------
 
-Every burst on either master is INCR with 64-byte beats, holds at most 16
-beats and never crosses a 4 KB boundary. A run of consecutive beats is cut
-into bursts greedily: each burst ends at the earliest of the sixteenth beat,
-the end of the run and the next 4 KB boundary.
+Every burst on either master is INCR with 64-byte beats. A run of
+consecutive beats is cut into bursts at every 1 KB address boundary (every
+sixteenth beat address) and at the end of the run. A burst therefore holds
+at most 16 beats and never crosses a 1 KB boundary, so it never crosses a
+4 KB boundary either. For example, a 40-beat run that starts 0x200 bytes
+past a 1 KB boundary goes out as bursts of 8, 16 and 16 beats.
 
 Write data follows the order of the write addresses. A unit issues a write
 address only when it holds every data beat of that burst in its own write
@@ -605,21 +607,26 @@ the transactions of one transport block in this order on each channel:
 No.  Chan   Transaction
 ===  =====  ======================================================================
 1    read   Header, beats 0 to ceil(C / 4) at ``harq_addr``.
-2    write  Header beat 0 with state UPDATING and the new ndi, bg2, compand, C,
-            Zc and A. Issued after the flush decision.
+2    write  Header beat 0 alone, with state UPDATING and the new ndi, bg2,
+            compand, C, Zc and A. Issued after every beat of read 1 has
+            returned.
 3    read   Stored data. For each block in order, each maximal run of consecutive
             columns in its stored map.
 4    write  Soft data. For each block in order, each maximal run of consecutive
-            columns in its received map. Issued only after write 2 has its
+            columns in its received map. Issued only after write 2 has an OKAY
             response.
-5    write  Map beats 1 to ceil(C / 4) with the new stored maps, after the data
-            writes of the last block and only after write 2 has its response.
-6    write  Header beat 0 with state VALID, issued only after every write of
-            steps 4 and 5 has an OKAY response.
+5    write  Maps, beats 1 to ceil(C / 4) at ``harq_addr`` + 64, with the new
+            stored maps. Issued only after every write of step 4 has an OKAY
+            response.
+6    write  Header beat 0 alone, with state VALID and the fields of write 2.
+            Issued only after every write of step 5 has an OKAY response.
 ===  =====  ======================================================================
 
-Runs never span two blocks, and each run is cut into bursts by the bus
-rule. Every HARQ write has every strobe set.
+Runs never span two blocks. Every run, the header read and the map write
+included, is cut into bursts by the bus rule, and its bursts are issued in
+address order. Every HARQ write has every strobe set. Because beat 0 turns
+VALID only after the maps and the data it describes have been written,
+a HARQ buffer never reads VALID over an incomplete update.
 
 .. list-table::
    :header-rows: 1
@@ -632,16 +639,18 @@ rule. Every HARQ write has every strobe set.
    * - Error response on any beat of a stored-data read burst
      - The stored data of every beat of that burst counts as 0, and the completion reports harq_err.
    * - Error response on write 2 (UPDATING)
-     - Steps 4 to 6 are skipped. Decoding continues with the combined values, and the completion reports harq_err.
+     - Steps 4 to 6 are skipped, so the buffer keeps its earlier contents. Decoding continues with the combined values, and the completion reports harq_err.
    * - Error response on a write of step 4 or 5
-     - Step 6 is skipped, so the header stays UPDATING and the next use flushes. The completion reports harq_err.
-   * - Soft reset after write 2
+     - The other writes of that step are still made, but no write of a later step, so write 6 is never made. The header stays UPDATING, the next use flushes, and the completion reports harq_err.
+   * - Error response on write 6
+     - Nothing is written again, and the completion reports harq_err. A memory that did not take the write leaves the header UPDATING, so the next use flushes.
+   * - Soft reset after write 2 and before write 6 is issued
      - Issued bursts complete, no new burst is issued, and the header stays UPDATING.
 
 A HARQ buffer is busy from the moment its transport block enters the HARQ
-unit until its last write has a response (write 6, or the last write issued
-when a step was skipped). A later descriptor that names the same buffer
-waits until the buffer is no longer busy before any of its own
+unit until write 6 has its response, or, when write 6 is not made, until
+the last write issued has its response. A later descriptor that names the
+same buffer waits until the buffer is no longer busy before any of its own
 transactions, header read included, so it reads what the earlier
 transport block wrote. Because transport blocks pass the HARQ unit in order,
 the wait also holds back every later transport block.

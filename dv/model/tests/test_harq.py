@@ -120,9 +120,11 @@ def test_completion_entry_layout():
 
 
 def test_bursts_follow_the_bus_rule():
-    assert harq.bursts(0x400A00, 105) == [(0x400A00, 16), (0x400E00, 8), (0x401000, 16), (0x401400, 16),
+    assert harq.bursts(0x400A00, 105) == [(0x400A00, 8), (0x400C00, 16), (0x401000, 16), (0x401400, 16),
                                           (0x401800, 16), (0x401C00, 16), (0x402000, 16), (0x402400, 1)]
     assert harq.bursts(0x1000, 3) == [(0x1000, 3)]
+    assert harq.bursts(0x13C0, 2) == [(0x13C0, 1), (0x1400, 1)]
+    assert harq.bursts(0x1000, 40) == [(0x1000, 16), (0x1400, 16), (0x1800, 8)]
     assert harq.runs_of(0b1110011) == [(0, 2), (4, 3)]
 
 
@@ -175,3 +177,91 @@ def test_read_errors():
     data_err = _chase(mem, bus, rng, rv=3)
     assert data_err.harq_err and not data_err.harq_flushed
     assert data_err.blocks[0].stored_map == stored
+
+
+def _writes(bus):
+    return [t for t in bus.trace if t[0] == "write"]
+
+
+def test_maps_then_valid_header():
+    rng = np.random.default_rng(10)
+    mem = ByteMemory()
+    bus = harq.BusCounter("harq")
+    _chase(mem, bus, rng, harq_flush=1)
+    writes = _writes(bus)
+    assert writes[0][2:5] == (0x40000, 1, "header updating")
+    assert all(t[4].startswith("data") for t in writes[1:-2])
+    assert writes[-2][2:5] == (0x40040, 1, "header maps")
+    assert writes[-1][2:5] == (0x40000, 1, "header valid")
+    assert harq.read_header(mem, 0x40000).state == harq.VALID
+    assert harq.read_map(mem, 0x40000, 0) != 0
+
+
+def test_valid_write_error_keeps_header_updating():
+    rng = np.random.default_rng(11)
+    mem = ByteMemory()
+    bus = harq.BusCounter("harq")
+    _chase(mem, bus, rng, harq_flush=1)
+    count = _chase(mem.copy(), harq.BusCounter("harq"), np.random.default_rng(12), rv=2).harq_writes
+    bus.write_errors.add(bus.writes + len(count))
+    failed = _chase(mem, bus, np.random.default_rng(12), rv=2)
+    assert failed.harq_err and bus.trace[-1][4] == "header valid" and bus.trace[-1][5]
+    assert harq.read_header(mem, 0x40000).state == harq.UPDATING
+    assert harq.read_map(mem, 0x40000, 0) == failed.blocks[0].stored_map | failed.blocks[0].rx_map
+    assert _chase(mem, bus, rng, rv=3).harq_flushed
+
+
+def test_map_write_error_writes_no_valid():
+    rng = np.random.default_rng(14)
+    mem = ByteMemory()
+    bus = harq.BusCounter("harq")
+    _chase(mem, bus, rng, harq_flush=1)
+    stored = harq.read_map(mem, 0x40000, 0)
+    count = _chase(mem.copy(), harq.BusCounter("harq"), np.random.default_rng(15), rv=2).harq_writes
+    bus.write_errors.add(bus.writes + len(count) - 1)
+    failed = _chase(mem, bus, np.random.default_rng(15), rv=2)
+    assert failed.harq_err and bus.trace[-1][4] == "header maps" and bus.trace[-1][5]
+    assert harq.read_header(mem, 0x40000).state == harq.UPDATING
+    assert harq.read_map(mem, 0x40000, 0) == stored
+    assert _chase(mem, bus, rng, rv=3).harq_flushed
+
+
+def test_data_write_error_writes_no_map():
+    rng = np.random.default_rng(13)
+    mem = ByteMemory()
+    bus = harq.BusCounter("harq")
+    _chase(mem, bus, rng, harq_flush=1)
+    stored = harq.read_map(mem, 0x40000, 0)
+    bus.write_errors.add(bus.writes + 2)
+    failed = _chase(mem, bus, rng, rv=2)
+    assert failed.harq_err
+    assert _writes(bus)[-1][4].startswith("data")
+    assert harq.read_map(mem, 0x40000, 0) == stored
+    assert harq.read_header(mem, 0x40000).state == harq.UPDATING
+
+
+def test_map_run_cut_at_1kb():
+    # Eight blocks give two map beats, which a base 0x80 below a 1 KB boundary splits
+    rng = np.random.default_rng(16)
+    base = 0x40380
+    desc = Descriptor(tag=1, bg2=1, tbs=26760, g=8 * 4800, qm=4, harq_en=1, harq_addr=base,
+                      harq_flush=1, max_iter=1)
+    mem = ByteMemory()
+    model = Subsystem(harq_mem=mem, order_source="default")
+    first = model.run(desc, _transmission(None, desc, rng, 40))
+    writes = _writes(model.harq_bus)
+    assert [t[2:5] for t in writes[-3:]] == [(base + 0x40, 1, "header maps"), (base + 0x80, 1, "header maps"),
+                                            (base, 1, "header valid")]
+    assert [harq.read_map(mem, base, r) for r in range(8)] == [b.rx_map for b in first.blocks]
+
+    # An error on the second map burst: the first one lands, no VALID write follows
+    retx = desc.copy(rv=2, harq_flush=0)
+    count = Subsystem(harq_mem=mem.copy(), order_source="default").run(
+        retx, _transmission(None, retx, np.random.default_rng(17), 40)).harq_writes
+    model.harq_bus.write_errors.add(model.harq_bus.writes + len(count) - 1)
+    failed = model.run(retx, _transmission(None, retx, np.random.default_rng(17), 40))
+    assert failed.harq_err and _writes(model.harq_bus)[-1][2:6] == (base + 0x80, 1, "header maps", True)
+    new_maps = [b.stored_map | b.rx_map for b in failed.blocks]
+    assert [harq.read_map(mem, base, r) for r in range(4)] == new_maps[:4]
+    assert [harq.read_map(mem, base, r) for r in range(4, 8)] == [b.rx_map for b in first.blocks[4:]]
+    assert harq.read_header(mem, base).state == harq.UPDATING

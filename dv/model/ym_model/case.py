@@ -285,11 +285,14 @@ class CaseBuilder:
                 bits = _rng(spec.get("seed", self.seed * 1000 + k), 1).integers(0, 2, desc.tbs)
             else:
                 bits = prev[2]
-            processes[pid] = (desc.ndi, (desc.bg2, desc.tbs), bits)
             job.info_bits = bits
 
-            # Encoding, rate matching and channel
-            _, coded = encode_tb(bits, p.bg)
+            # Encoding, reused for a retransmission, then rate matching and channel
+            if not new_data and prev[3][0] == p.bg:
+                coded = prev[3][1]
+            else:
+                _, coded = encode_tb(bits, p.bg)
+            processes[pid] = (desc.ndi, (desc.bg2, desc.tbs), bits, (p.bg, coded))
             tx = rate_match_tb(coded, p, desc)
             llrs = _llrs_from_bits(tx, spec, rng)
             beats = -(-p.G // BEAT_LLRS)

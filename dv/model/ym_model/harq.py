@@ -9,7 +9,6 @@ from .ratematch import sat
 
 EMPTY, VALID, UPDATING = 0, 1, 2
 BEAT = 64
-PAGE = 4096
 MAX_BURST = 16
 HEADER_BYTES = 2560
 MAP_OFFSET = 64
@@ -119,10 +118,10 @@ def columns_of(bitmap):
 
 
 def bursts(addr, beats):
-    """Cut a run of beats greedily at 16 beats, the end of the run and 4 KB boundaries."""
+    """Cut a run of beats at every 16-beat (1 KB) address boundary and at its end."""
     out = []
     while beats > 0:
-        count = min(MAX_BURST, beats, (PAGE - addr % PAGE) // BEAT)
+        count = min(beats, MAX_BURST - (addr // BEAT) % MAX_BURST)
         out.append((addr, count))
         addr += count * BEAT
         beats -= count
@@ -260,22 +259,25 @@ class HarqTransfer:
         return combined, stored_map
 
     def finish(self):
-        """Steps 5 and 6: maps, then the VALID header once every write had an OKAY response."""
+        """Steps 5 and 6: the maps once every data write had an OKAY response, then beat 0 as VALID."""
         p, desc = self.p, self.desc
-        if self.writes_skipped:
+        if self.writes_skipped or self.write_failed:
             return None
+
+        # Step 5, map beats 1 to ceil(C / 4) as one run
         beats = -(-p.C // 4)
         raw = np.zeros(beats * BEAT, dtype=np.uint8)
         for r, bitmap in enumerate(self.new_maps):
             raw[MAP_BYTES * r:MAP_BYTES * (r + 1)] = np.frombuffer(
                 bitmap.to_bytes(MAP_BYTES, "little"), dtype=np.uint8)
-        self._write_run(self.base + MAP_OFFSET, raw, "maps")
+        self._write_run(self.base + MAP_OFFSET, raw, "header maps")
 
-        # Map slots of blocks at or above C are not compared
-        self.mem.undefine(self.base + MAP_OFFSET + MAP_BYTES * p.C,
-                          HEADER_BYTES - MAP_OFFSET - MAP_BYTES * p.C)
+        # Map slots of blocks at or above C in the last map beat are not compared
+        self.mem.undefine(self.base + MAP_OFFSET + MAP_BYTES * p.C, beats * BEAT - MAP_BYTES * p.C)
         if self.write_failed:
             return None
+
+        # Step 6, beat 0 alone
         header = Header(state=VALID, ndi=desc.ndi, bg2=desc.bg2, compand=desc.compand,
                         C=p.C, zc=p.zc, A=p.A)
         (_, _, err), = self.bus.write(self.base, 1, "header valid")
