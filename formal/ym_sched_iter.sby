@@ -1,8 +1,8 @@
-# A block never issues past its bound of iterations.
+# A block never issues past its bound of pre-iterations plus maximum iterations.
 
 [options]
 mode prove
-depth 6
+depth 4
 
 [engines]
 smtbmc bitwuzla

@@ -16,6 +16,7 @@ module ym_sched_iter_prove
 );
 
   ym_cb_ctx_t              blk_ctx [2];
+  logic                    dec_blk_ready;
   logic                    iss_fire;
   logic                    iss_tag;
   logic [ITER_CNT_W-1:0]   iss_iter;
@@ -26,7 +27,7 @@ module ym_sched_iter_prove
     .i_rst_n(i_rst_n),
     .i_srst_clear(i_srst_clear),
     .i_dec_blk_valid(i_dec_blk_valid),
-    .o_dec_blk_ready(),
+    .o_dec_blk_ready(dec_blk_ready),
     .i_dec_blk(i_dec_blk),
     .o_blk_ctx(blk_ctx),
     .o_blk_side(),
@@ -61,8 +62,21 @@ module ym_sched_iter_prove
   /* verilator lint_on PINCONNECTEMPTY */
 
   logic started_r = 1'b0;
+  logic live;
 
   always_ff @(posedge i_clk) started_r <= 1'b1;
+
+  assign live = started_r && i_rst_n && !i_srst_clear;
+
+  // Bound of a block: its pre-iterations plus its maximum
+  function automatic logic [ITER_CNT_W-1:0] bound(input ym_cb_ctx_t ctx);
+    return ITER_CNT_W'(ctx.max_iter) + ITER_CNT_W'(ctx.pre_iter);
+  endfunction
+
+  function automatic logic in_bound(input logic [ITER_CNT_W-1:0] iter,
+                                    input logic [ITER_CNT_W-1:0] limit);
+    return (iter >= ITER_CNT_W'(1)) && (iter <= limit);
+  endfunction
 
   // Legal blocks only
   always_comb begin
@@ -70,11 +84,60 @@ module ym_sched_iter_prove
     if (i_dec_blk_valid) assume (i_dec_blk.ctx.max_iter != '0);
   end
 
-  // Every issued circulant belongs to an iteration within its block's limit
+  // Every issued circulant belongs to an iteration within its block's bound
   always_comb begin
-    if (started_r && i_rst_n && !i_srst_clear && iss_fire) begin
-      assert (iss_iter >= ITER_CNT_W'(1));
-      assert (iss_iter <= ITER_CNT_W'(blk_ctx[iss_tag].max_iter));
+    if (live && iss_fire) begin
+      assert (in_bound(iss_iter, bound(blk_ctx[iss_tag])));
+    end
+  end
+
+  // Invariants that make the step inductive. The generator counts within its own limit, which
+  // is the maximum plus the pre-iterations it runs, never more than the block's pre_iter.
+  always_comb begin
+    if (live) begin
+      if (u_sched.nxt_valid_r) assert (u_sched.nxt_r.ctx.max_iter != '0);
+      if (u_sched.gen_active_r) begin
+        assert (in_bound(u_sched.gen_iter_r, u_sched.gen_limit_r));
+        assert (u_sched.gen_limit_r == ITER_CNT_W'(blk_ctx[u_sched.gen_tag_r].max_iter) +
+                                       ITER_CNT_W'(u_sched.gen_pre_r));
+        assert (u_sched.gen_pre_r <= blk_ctx[u_sched.gen_tag_r].pre_iter);
+        if (u_sched.gen_pos_r == '0) begin
+          assert (u_sched.gen_row_r == LAYER_ROW[u_sched.gen_bg2_r][0]);
+          assert (u_sched.gen_deg_r == ROW_DEG[u_sched.gen_bg2_r][LAYER_ROW[u_sched.gen_bg2_r][0]]);
+          assert (u_sched.gen_k_r < u_sched.gen_deg_r);
+        end
+      end
+      if (u_sched.gen_blk_first_r) begin
+        assert (u_sched.gen_active_r && (u_sched.gen_k_r == '0) && (u_sched.gen_pos_r == '0));
+      end
+    end
+  end
+
+  // Circulants in the three table stages are within their own block's bound. A stage may
+  // hold the previous block only while the generator is in the first circulants of a new one,
+  // so a bank of block parameters is never rewritten under a circulant that still reads it.
+  always_comb begin
+    if (live) begin
+      if (u_sched.rom_valid_r) begin
+        assert (in_bound(u_sched.rom_circ_r.iter, bound(blk_ctx[u_sched.rom_circ_r.tag])));
+        if (u_sched.rom_circ_r.tag != u_sched.gen_tag_r) begin
+          assert (u_sched.gen_blk_first_r);
+        end
+      end
+      if (u_sched.mod_valid_r) begin
+        assert (in_bound(u_sched.mod_circ_r.iter, bound(blk_ctx[u_sched.mod_circ_r.tag])));
+        if (u_sched.mod_circ_r.tag != u_sched.gen_tag_r) begin
+          assert (u_sched.gen_active_r && (u_sched.gen_pos_r == '0) &&
+                  (u_sched.gen_k_r <= DEG_W'(1)));
+        end
+      end
+      if (u_sched.iss_valid_r) begin
+        assert (in_bound(u_sched.iss_circ_r.iter, bound(blk_ctx[u_sched.iss_circ_r.tag])));
+        if (u_sched.iss_circ_r.tag != u_sched.gen_tag_r) begin
+          assert (u_sched.gen_active_r && (u_sched.gen_pos_r == '0) &&
+                  (u_sched.gen_k_r <= DEG_W'(2)));
+        end
+      end
     end
   end
 

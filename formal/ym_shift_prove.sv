@@ -29,6 +29,7 @@ module ym_shift_prove
     .i_data(i_data),
     .i_zc(i_zc),
     .i_shift(i_shift),
+    .i_up_shift(i_zc - i_shift),
     .o_valid(out_valid),
     .o_data(out_data)
   );

@@ -113,6 +113,7 @@ module ym_app
   logic [ZC_W-1:0] iss_zc;
   logic [ZC_W-1:0] iss_rot;
   logic [ZC_W-1:0] iss_delta;
+  logic [ZC_W-1:0] iss_up;
   logic [Z_MAX*APP_W-1:0] iss_app;
 
   assign iss_kcol = i_iss_col[KCOL_W-1:0];
@@ -142,7 +143,8 @@ module ym_app
   assign o_stall = i_iss_valid && o_iss_stall;
   assign o_rd_slot = i_iss_first ? slot_alloc : cur_slot_r;
 
-  // Rotation of the stored copy, seen through a same-cycle write
+  // Rotation of the stored copy, seen through a same-cycle write. The complement zc - delta
+  // is formed beside delta, so that the shift network gets both from registers.
   always_comb begin
     iss_rot = rot_r[iss_kcol];
     iss_app = app_r[iss_kcol];
@@ -154,10 +156,13 @@ module ym_app
     end
     if (iss_from_ch) begin
       iss_delta = i_iss_shift;
+      iss_up = iss_zc - i_iss_shift;
     end else if (i_iss_shift >= iss_rot) begin
       iss_delta = i_iss_shift - iss_rot;
+      iss_up = iss_zc + iss_rot - i_iss_shift;
     end else begin
       iss_delta = i_iss_shift + iss_zc - iss_rot;
+      iss_up = iss_rot - i_iss_shift;
     end
   end
 
@@ -177,6 +182,7 @@ module ym_app
   logic rd1_load_r;
   logic [KCOL_W-1:0] rd1_col_r;
   logic [ZC_W-1:0] rd1_delta_r;
+  logic [ZC_W-1:0] rd1_up_r;
   logic rd1_tag_r;
   logic [Z_MAX*APP_W-1:0] rd1_app_r;
   logic [Z_MAX*APP_W-1:0] rd1_data;
@@ -194,6 +200,7 @@ module ym_app
     rd1_zero_r <= (i_iss_col < COL_W'(2));
     rd1_col_r <= iss_kcol;
     rd1_delta_r <= iss_delta;
+    rd1_up_r <= iss_up;
     rd1_tag_r <= i_iss_tag;
     rd1_app_r <= iss_app;
   end
@@ -220,6 +227,7 @@ module ym_app
     .i_data(rd1_data),
     .i_zc(i_blk_ctx[rd1_tag_r].zc),
     .i_shift(rd1_delta_r),
+    .i_up_shift(rd1_up_r),
     .o_valid(),
     .o_data(o_rd_data)
   );
@@ -345,11 +353,13 @@ module ym_app
     logic [ITER_CNT_W-1:0] m_iter_r [6];
     logic [QUEUE_W-1:0] m_qidx_r [6];
     logic [ZC_W-1:0] m_delta_r;
+    logic [ZC_W-1:0] m_up_r;
     logic [Z_MAX*APP_W-1:0] ln1_data_r;
 
     logic fail_r;
     logic fail_nxt;
     logic [ZC_W-1:0] hd_shift_r;
+    logic [ZC_W-1:0] hd_up_r;
     logic [2:1] h_valid_r;
     logic [2:1] h_last_r;
     logic [2:1] h_fail_r;
@@ -415,6 +425,7 @@ module ym_app
         m_qidx_r[i] <= m_qidx_r[i-1];
       end
       m_delta_r <= slot_delta_r[seq_slot_r[n]][w_pos_r];
+      m_up_r <= i_blk_ctx[w_tag].zc - slot_delta_r[seq_slot_r[n]][w_pos_r];
       ln1_data_r <= app_r[w_col_r];
     end
 
@@ -429,6 +440,7 @@ module ym_app
       .i_data(ln1_data_r),
       .i_zc(i_blk_ctx[m_tag_r[1]].zc),
       .i_shift(m_delta_r),
+      .i_up_shift(m_up_r),
       .o_valid(),
       .o_data(o_ln_data[n])
     );
@@ -463,6 +475,7 @@ module ym_app
     // Undo the row rotation of the hard decisions
     always_ff @(posedge i_clk) begin
       hd_shift_r <= (m_shift_r[4] == '0) ? '0 : i_blk_ctx[m_tag_r[4]].zc - m_shift_r[4];
+      hd_up_r <= (m_shift_r[4] == '0) ? i_blk_ctx[m_tag_r[4]].zc : m_shift_r[4];
     end
 
     /* verilator lint_off PINCONNECTEMPTY */  // The lane carries its own valid bits
@@ -476,6 +489,7 @@ module ym_app
       .i_data(i_ln_hd[n]),
       .i_zc(i_blk_ctx[m_tag_r[5]].zc),
       .i_shift(hd_shift_r),
+      .i_up_shift(hd_up_r),
       .o_valid(),
       .o_data(o_hd_data[n])
     );

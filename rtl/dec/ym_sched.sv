@@ -85,9 +85,8 @@ module ym_sched
 
   // Next block
   logic nxt_valid_r;
-  /* verilator lint_off UNUSEDSIGNAL */  // kernel_final waits for the pre-iterations of kernel early start
   ym_dec_blk_t nxt_r;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [1:0] nxt_pre;
 
   // Generator state
   logic gen_active_r;
@@ -96,9 +95,12 @@ module ym_sched
   logic [ILS_W-1:0] gen_ils_r;
   logic [2:0] gen_exp_r;
   logic [3:0] gen_base_r;
-  logic [MAX_ITER_W-1:0] gen_max_r;
+  logic [ITER_CNT_W-1:0] gen_limit_r;
+  logic [1:0] gen_pre_r;
+  logic gen_in_pre_r;
   logic gen_et_r;
   logic [MAX_ROWS-1:0] gen_act_r;
+  logic [MAX_ROWS-1:0] gen_core_r;
   logic [ITER_CNT_W-1:0] gen_iter_r;
   logic [POS_W-1:0] gen_pos_r;
   logic [ROW_W-1:0] gen_row_r;
@@ -135,6 +137,7 @@ module ym_sched
     logic [ITER_CNT_W-1:0] iter;
     logic iter_max;
     logic early_term;
+    logic pre;
   } circ_t;
 
   circ_t gen_circ;
@@ -186,7 +189,7 @@ module ym_sched
   // Start a block when the generator is free or ends its block now
   assign gen_layer_end = gen_active_r && adv && (gen_k_r == gen_deg_r - 1'b1);
   assign gen_blk_end = gen_layer_end &&
-                       (flush_r[gen_tag_r] || (look_none_r && (gen_iter_r == ITER_CNT_W'(gen_max_r))));
+                       (flush_r[gen_tag_r] || (look_none_r && (gen_iter_r == gen_limit_r)));
   assign gen_start = nxt_valid_r && (!gen_active_r || gen_blk_end) && adv;
   assign gen_emit = gen_active_r && adv;
 
@@ -200,6 +203,15 @@ module ym_sched
       if (p >= int'(NUM_ROWS[bg2])) map[p] = 1'b0;
       else if (row < ROW_W'(CORE_ROWS)) map[p] = 1'b1;
       else map[p] = active_ext[row-ROW_W'(CORE_ROWS)];
+    end
+    return map;
+  endfunction
+
+  // Find the core-row layer positions of a graph
+  function automatic logic [MAX_ROWS-1:0] core_positions(input logic bg2);
+    logic [MAX_ROWS-1:0] map;
+    for (int p = 0; p < int'(MAX_ROWS); p++) begin
+      map[p] = (p < int'(NUM_ROWS[bg2])) && (LAYER_ROW[bg2][p] < ROW_W'(CORE_ROWS));
     end
     return map;
   endfunction
@@ -236,6 +248,9 @@ module ym_sched
     if (i_dec_blk_valid && o_dec_blk_ready) nxt_r <= i_dec_blk;
   end
 
+  // Pre-iterations run only with early termination on a final kernel
+  assign nxt_pre = (nxt_r.ctx.early_term && nxt_r.kernel_final) ? nxt_r.ctx.pre_iter : 2'd0;
+
   // Step the circulant generator
   always_ff @(posedge i_clk) begin
     if (rst) begin
@@ -248,9 +263,11 @@ module ym_sched
       gen_k_r <= '0;
       gen_iter_first_r <= 1'b0;
       gen_blk_first_r <= 1'b0;
+      gen_in_pre_r <= 1'b0;
     end else if (gen_start) begin
       gen_active_r <= 1'b1;
       gen_tag_r <= !gen_tag_r;
+      gen_in_pre_r <= (nxt_pre != 2'd0);
       gen_iter_r <= ITER_CNT_W'(1);
       gen_pos_r <= '0;
       gen_row_r <= LAYER_ROW[nxt_r.ctx.bg2][0];
@@ -264,6 +281,7 @@ module ym_sched
       gen_k_r <= '0;
       gen_blk_first_r <= 1'b0;
       if (look_none_r) begin
+        if (gen_iter_r == ITER_CNT_W'(gen_pre_r)) gen_in_pre_r <= 1'b0;
         gen_iter_r <= gen_iter_r + 1'b1;
         gen_pos_r <= '0;
         gen_row_r <= LAYER_ROW[gen_bg2_r][0];
@@ -288,18 +306,20 @@ module ym_sched
       gen_ils_r <= nxt_r.ctx.ils;
       gen_exp_r <= zc_exp(nxt_r.ctx.zc, nxt_r.ctx.ils);
       gen_base_r <= 4'(set_base(nxt_r.ctx.ils));
-      gen_max_r <= nxt_r.ctx.max_iter;
+      gen_limit_r <= ITER_CNT_W'(nxt_r.ctx.max_iter) + ITER_CNT_W'(nxt_pre);
+      gen_pre_r <= nxt_pre;
       gen_et_r <= nxt_r.ctx.early_term;
       gen_act_r <= active_positions(nxt_r.ctx.bg2, nxt_r.active_ext);
+      gen_core_r <= core_positions(nxt_r.ctx.bg2);
       ctx_r[!gen_tag_r] <= nxt_r.ctx;
       side_r[!gen_tag_r] <= nxt_r.side;
     end
   end
 
-  // Find the next active layer position
+  // Find the next active layer position, among the core rows in a pre-iteration
   always_comb begin
     logic [POS_W:0] next;
-    next = next_position(gen_act_r, gen_pos_r);
+    next = next_position(gen_in_pre_r ? gen_core_r : gen_act_r, gen_pos_r);
     look_pos_r = next[POS_W-1:0];
     look_none_r = next[POS_W];
   end
@@ -331,8 +351,9 @@ module ym_sched
     gen_circ.iter_first = gen_iter_first_r;
     gen_circ.iter_last = look_none_r;
     gen_circ.iter = gen_iter_r;
-    gen_circ.iter_max = (gen_iter_r == ITER_CNT_W'(gen_max_r));
+    gen_circ.iter_max = (gen_iter_r == gen_limit_r);
     gen_circ.early_term = gen_et_r;
+    gen_circ.pre = gen_in_pre_r;
   end
 
   // Stage 1: read the base-graph tables
@@ -452,9 +473,15 @@ module ym_sched
     i_dec_blk_valid && !o_dec_blk_ready |=> i_dec_blk_valid);
   // A block never runs past its iteration limit
   a_iter_bound: assert property (@(posedge i_clk) disable iff (rst)
-    gen_active_r |-> (gen_iter_r >= ITER_CNT_W'(1)) && (gen_iter_r <= ITER_CNT_W'(gen_max_r)));
+    gen_active_r |-> (gen_iter_r >= ITER_CNT_W'(1)) && (gen_iter_r <= gen_limit_r));
   a_iss_iter_bound: assert property (@(posedge i_clk) disable iff (rst)
-    fire |-> (o_iss_iter <= ITER_CNT_W'(ctx_r[o_iss_tag].max_iter)));
+    fire |-> (o_iss_iter <= ITER_CNT_W'(ctx_r[o_iss_tag].max_iter) +
+                            ITER_CNT_W'(ctx_r[o_iss_tag].pre_iter)));
+  // Pre-iterations come first and issue only core rows
+  a_pre_first: assert property (@(posedge i_clk) disable iff (rst)
+    gen_active_r && gen_in_pre_r |-> (gen_iter_r <= ITER_CNT_W'(gen_pre_r)));
+  a_pre_core: assert property (@(posedge i_clk) disable iff (rst)
+    fire && iss_circ_r.pre |-> (o_iss_row < ROW_W'(CORE_ROWS)));
   // The issue register holds while stalled
   a_iss_hold: assert property (@(posedge i_clk) disable iff (rst)
     o_iss_valid && i_iss_stall |=> iss_valid_r && $stable(iss_col_r) && $stable(iss_shift_r));

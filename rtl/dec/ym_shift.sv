@@ -12,6 +12,7 @@ module ym_shift
   input  logic [Z_MAX*WIDTH-1:0] i_data,
   input  logic [ZC_W-1:0]        i_zc,
   input  logic [ZC_W-1:0]        i_shift,
+  input  logic [ZC_W-1:0]        i_up_shift,
   output logic                   o_valid,
   output logic [Z_MAX*WIDTH-1:0] o_data
 );
@@ -23,7 +24,9 @@ module ym_shift
   // Lane l of the result is lane l + shift of the input below zc - shift and
   // lane l - (zc - shift) above it. A down shifter and an up shifter produce
   // the two halves, and a lane mask merges them. The low amount bits are
-  // applied in the first stage, the high bits in the second.
+  // applied in the first stage, the high bits in the second. The caller
+  // supplies zc - shift from a register of its own, because a subtraction in
+  // front of the wide first-stage select was the tightest path of the core.
 
   function automatic logic [DATA_W-1:0] shift_down(input logic [DATA_W-1:0] data,
                                                    input logic [AMOUNT_W-1:0] amount,
@@ -56,7 +59,7 @@ module ym_shift
 
   assign zc          = AMOUNT_W'(i_zc);
   assign down_amount = AMOUNT_W'(i_shift);
-  assign up_amount   = zc - down_amount;
+  assign up_amount   = AMOUNT_W'(i_up_shift);
 
   // Stage 1: low levels
   logic                valid_1_r;
@@ -150,6 +153,9 @@ module ym_shift
 
   a_legal_request: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_valid |-> (i_zc != '0) && (i_zc <= ZC_W'(Z_MAX)) && (i_shift < i_zc));
+
+  a_up_shift: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid |-> (i_up_shift == i_zc - i_shift));
 
   a_valid_latency: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_valid |-> ##2 o_valid);

@@ -299,7 +299,8 @@ module ym_term
     i_layer_done[0] && i_layer_done[1] |-> (i_layer_qidx[0] != i_layer_qidx[1]));
   // A block ends within its iteration bound
   a_iter_bound: assert property (@(posedge i_clk) disable iff (rst)
-    crc_done |-> (pend_iter_r <= ITER_CNT_W'(i_blk_ctx[pend_tag_r].max_iter)));
+    crc_done |-> (pend_iter_r <= ITER_CNT_W'(i_blk_ctx[pend_tag_r].max_iter) +
+                                 ITER_CNT_W'(i_blk_ctx[pend_tag_r].pre_iter)));
   a_max_ends: assert property (@(posedge i_clk) disable iff (rst)
     crc_done && pend_max_r |-> finish);
   // Handshake stability

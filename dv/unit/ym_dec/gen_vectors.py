@@ -54,22 +54,27 @@ def sat(x, limit):
     return np.clip(x, -limit, limit)
 
 
-def decode(bg2, zc, ch, active_rows, offset_ms, beta, max_iter, early_term, kprime, crc):
+def decode(bg2, zc, ch, active_rows, offset_ms, beta, max_iter, early_term, kprime, crc,
+           pre_iter=0, kernel_final=False):
     """Layered min-sum as specified for the decoder; returns (iters, crc_ok, hd)."""
     bm = _load_basegraph(ils_of(zc), 2 if bg2 else 1).astype(int)
     kcols = 14 if bg2 else 26
     kb = 10 if bg2 else 22
     order = [r for r in ym_tables.LAYER_ORDER[bg2] if r < 4 or r in active_rows]
+    core = [r for r in order if r < 4]
+    # Pre-iterations on the core rows need early termination and a final kernel
+    pre = pre_iter if (early_term and kernel_final) else 0
+    schedule = [core] * pre + [order] * max_iter
     app = ch[:kcols].astype(int).copy()
     c2v = {}
     scale = (lambda m: np.minimum(31, np.maximum(0, m - beta))) if offset_ms else \
         (lambda m: np.minimum(31, (3 * m) >> 2))
     hd = None
     crc_ok = False
-    for it in range(1, max_iter + 1):
+    for it, rows in enumerate(schedule, start=1):
         fail = False
         written = set()
-        for row in order:
+        for row in rows:
             cols = [c for c in range(bm.shape[1]) if bm[row, c] >= 0]
             v2c = {}
             for c in cols:
@@ -111,7 +116,7 @@ def decode(bg2, zc, ch, active_rows, offset_ms, beta, max_iter, early_term, kpri
         crc_ok = crc_remainder(hd.reshape(-1)[:kprime], crc) == 0
         if early_term and not fail and crc_ok:
             return it, crc_ok, hd
-    return max_iter, crc_ok, hd
+    return len(schedule), crc_ok, hd
 
 
 def make_block(rng, cfg):
@@ -213,15 +218,15 @@ def write_case(f, rng, cfg, z_max):
     bg2, zc = cfg["bg2"], cfg["zc"]
     ch, rows, kprime = make_block(rng, cfg)
     iters, crc_ok, hd = decode(bg2, zc, ch, rows, cfg["offset"], cfg["beta"], cfg["max_iter"],
-                               cfg["et"], kprime, cfg["crc"])
+                               cfg["et"], kprime, cfg["crc"], cfg["pre"], cfg["kfinal"])
     active_ext = 0
     for r in rows:
         active_ext |= 1 << (r - 4)
     num_cb = 2 if cfg["crc"] == "24B" else 1
     tb_crc24 = 1 if cfg["crc"] == "24A" else 0
-    f.write("%d %d %d %d %d %d %d %d %d %d %x\n" % (
+    f.write("%d %d %d %d %d %d %d %d %d %d %d %d %x\n" % (
         bg2, zc, ils_of(zc), kprime, num_cb, tb_crc24, cfg["et"], cfg["offset"], cfg["beta"],
-        cfg["max_iter"], active_ext))
+        cfg["max_iter"], cfg["pre"], int(cfg["kfinal"]), active_ext))
     ncols = 66 if not bg2 else 50
     for c in range(2, 68):
         word = 0
@@ -240,7 +245,8 @@ def write_case(f, rng, cfg, z_max):
 
 
 def case_list(z_max, long_run):
-    base = dict(offset=0, beta=1, et=0, max_iter=6, filler=0, crc="24B", amp=8, sigma=7)
+    base = dict(offset=0, beta=1, et=0, max_iter=6, filler=0, crc="24B", amp=8, sigma=7, pre=0,
+                kfinal=0)
     cases = []
 
     def add(**kw):
@@ -263,6 +269,19 @@ def case_list(z_max, long_run):
     add(bg2=0, zc=208, active=20, et=1, offset=1, beta=3, max_iter=6, crc="24A", filler=100,
         sigma=6)
     add(bg2=1, zc=384, active=0, et=0, max_iter=2, crc="24B", sigma=3)
+    # pre-iterations of kernel early start
+    add(bg2=0, zc=384, active=1, et=1, max_iter=6, pre=2, kfinal=1, sigma=0.01, amp=12)
+    add(bg2=0, zc=64, active=10, et=1, max_iter=8, pre=2, kfinal=1, sigma=5)
+    for _ in range(2):
+        add(bg2=0, zc=64, active=4, et=1, max_iter=6, pre=2, kfinal=1, sigma=2)
+    add(bg2=1, zc=2, active="all", et=1, max_iter=3, pre=2, kfinal=1, crc="16", filler=4,
+        sigma=9)
+    add(bg2=1, zc=30, active=6, et=1, max_iter=6, pre=2, kfinal=1, crc="24A", sigma=12, amp=4)
+    add(bg2=0, zc=15, active="all", et=1, max_iter=4, pre=1, kfinal=1, offset=1, beta=2,
+        sigma=6)
+    add(bg2=1, zc=104, active=4, et=1, max_iter=5, pre=2, kfinal=0, sigma=5)
+    add(bg2=0, zc=52, active=8, et=0, max_iter=3, pre=2, kfinal=1, sigma=5)
+    add(bg2=1, zc=384, active=0, et=1, max_iter=4, pre=2, kfinal=1, sigma=6)
     if long_run:
         for zc in (16, 48, 96, 176, 256, 352):
             for bg2 in (0, 1):
@@ -285,8 +304,9 @@ def main():
         f.write("%d\n" % len(cases))
         for n, cfg in enumerate(cases):
             iters, ok = write_case(f, rng, cfg, args.z_max)
-            print("case %2d: bg%d zc %3d active %s et %d -> iterations %d crc_ok %d"
-                  % (n, 2 if cfg["bg2"] else 1, cfg["zc"], cfg["active"], cfg["et"], iters, ok))
+            print("case %2d: bg%d zc %3d active %s et %d pre %d kernel final %d -> iterations %d "
+                  "crc_ok %d" % (n, 2 if cfg["bg2"] else 1, cfg["zc"], cfg["active"], cfg["et"],
+                                 cfg["pre"], cfg["kfinal"], iters, ok))
 
 
 if __name__ == "__main__":

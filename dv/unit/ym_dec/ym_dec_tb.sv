@@ -78,6 +78,7 @@ module ym_dec_tb;
   int num_blocks;
   ym_cb_ctx_t ctx_mem [MAX_BLOCKS];
   logic [EXT_ROWS-1:0] active_mem [MAX_BLOCKS];
+  logic kfinal_mem [MAX_BLOCKS];
   logic [Z_MAX*CH_W-1:0] ch_mem [MAX_BLOCKS][NUM_CB_COLS];
   int exp_iters [MAX_BLOCKS];
   int exp_crc [MAX_BLOCKS];
@@ -86,16 +87,16 @@ module ym_dec_tb;
   task automatic load_vectors(input string path);
     int fd;
     int code;
-    int bg2, zc, ils, kprime, num_cb, tb_crc24, et, offset, beta, max_iter;
+    int bg2, zc, ils, kprime, num_cb, tb_crc24, et, offset, beta, max_iter, pre_iter, kfinal;
     logic [63:0] active;
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
     code = $fscanf(fd, "%d", num_blocks);
     if (code != 1 || num_blocks > int'(MAX_BLOCKS)) $fatal(1, "bad block count in %s", path);
     for (int b = 0; b < num_blocks; b++) begin
-      code = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %h", bg2, zc, ils, kprime, num_cb,
-                     tb_crc24, et, offset, beta, max_iter, active);
-      if (code != 11) $fatal(1, "bad header of block %0d", b);
+      code = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d %d %h", bg2, zc, ils, kprime, num_cb,
+                     tb_crc24, et, offset, beta, max_iter, pre_iter, kfinal, active);
+      if (code != 13) $fatal(1, "bad header of block %0d", b);
       ctx_mem[b] = '0;
       ctx_mem[b].bg2 = 1'(bg2);
       ctx_mem[b].zc = ZC_W'(zc);
@@ -108,7 +109,9 @@ module ym_dec_tb;
       ctx_mem[b].offset_ms = 1'(offset);
       ctx_mem[b].ms_offset = 4'(beta);
       ctx_mem[b].max_iter = MAX_ITER_W'(max_iter);
+      ctx_mem[b].pre_iter = 2'(pre_iter);
       active_mem[b] = EXT_ROWS'(active);
+      kfinal_mem[b] = 1'(kfinal);
       for (int c = 0; c < int'(NUM_CB_COLS); c++) begin
         code = $fscanf(fd, "%h", ch_mem[b][c]);
         if (code != 1) $fatal(1, "bad column %0d of block %0d", c, b);
@@ -266,8 +269,10 @@ module ym_dec_tb;
               $error("block %0d: %0d columns", b, cols_seen);
               errors++;
             end
-            $display("block %0d: bg%0d zc %0d iterations %0d checked at cycle %0d", b,
-                     ctx_mem[b].bg2 ? 2 : 1, ctx_mem[b].zc, exp_iters[b], cycle);
+            $display("block %0d: bg%0d zc %0d pre %0d iterations %0d checked at cycle %0d", b,
+                     ctx_mem[b].bg2 ? 2 : 1, ctx_mem[b].zc,
+                     kfinal_mem[b] && ctx_mem[b].early_term ? ctx_mem[b].pre_iter : 2'd0,
+                     exp_iters[b], cycle);
             void'(expect_q.pop_front());
             in_result = 1'b0;
             results++;
@@ -288,7 +293,7 @@ module ym_dec_tb;
       dec_blk.ctx <= ctx_mem[drv_block];
       dec_blk.side <= 1'(drv_side);
       dec_blk.active_ext <= active_mem[drv_block];
-      dec_blk.kernel_final <= 1'b0;
+      dec_blk.kernel_final <= kfinal_mem[drv_block];
     end
 
     // Random backpressure on the result port

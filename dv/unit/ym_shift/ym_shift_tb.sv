@@ -89,6 +89,7 @@ module ym_shift_env #(
     .i_data(in_data),
     .i_zc(in_zc),
     .i_shift(in_shift),
+    .i_up_shift(in_zc - in_shift),
     .o_valid(out_valid),
     .o_data(out_data)
   );
