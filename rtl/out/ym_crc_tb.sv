@@ -110,4 +110,9 @@ module ym_crc_tb
     end
   end
 
+`ifndef SYNTHESIS
+  a_reset_idle: assert property (@(posedge i_clk)
+    $past(!i_rst_n || i_clr) |-> !o_valid && !o_ok);
+`endif
+
 endmodule
