@@ -119,6 +119,7 @@ module ym_harq
   logic [2:0] col_beats_r [2];
   logic [8:0] blk_beats_r [2];
   logic [5:0] hdr_beats_r [2];
+  logic [5:0] map_beats_r [2];
 
   // Progress of each slot
   logic [5:0] hdr_issued_r [2];
@@ -136,6 +137,7 @@ module ym_harq
   logic [5:0] fin_issued_r [2];
   logic [OUT_W-1:0] fin_out_r [2];
   logic [1:0] fin_err_r;
+  logic [1:0] commit_r [2];
   logic [1:0] wr_err_r;
   logic [PEND_W-1:0] pend_r [2];
   logic [1:0] cmb_done_r;
@@ -637,9 +639,14 @@ module ym_harq
     end
   end
 
-  // Header writes: VALID of the oldest slot first, then UPDATING in age order
+  // Header writes: maps and VALID of the oldest slot first, then UPDATING in
+  // age order. The maps go out once every data write of the slot had an OKAY
+  // response, and beat 0 as VALID once every map burst had one, so a failed
+  // map burst never leaves a VALID beat 0 over old maps.
   logic d;
-  logic fin_req;
+  logic wb_ok;
+  logic map_req;
+  logic commit_req;
   logic upd_req_d;
   logic upd_req_o;
   logic aw_hdr_grant;
@@ -649,22 +656,25 @@ module ym_harq
   logic [BADDR_W-1:0] hw_beat_nxt;
   logic hw_req_r;
   logic hw_slot_r;
-  logic hw_final_r;
+  logic hw_map_r;
+  logic hw_commit_r;
   logic [5:0] hw_first_r;
   logic [BADDR_W-1:0] hw_beat_r;
   logic [4:0] hw_len_r;
 
   assign d = done_ptr_r;
-  assign fin_req = valid_r[d] && harq_en_r[d] && !desc_err_r[d] && cmb_done_r[d]
-                   && (pend_r[d] == '0) && (upd_r[d] == STEP_OK) && !wr_err_r[d]
-                   && (fin_issued_r[d] != hdr_beats_r[d]);
+  assign wb_ok = valid_r[d] && harq_en_r[d] && !desc_err_r[d] && cmb_done_r[d]
+                 && (pend_r[d] == '0) && (upd_r[d] == STEP_OK) && !wr_err_r[d];
+  assign map_req = wb_ok && (fin_issued_r[d] != map_beats_r[d]);
+  assign commit_req = wb_ok && (fin_issued_r[d] == map_beats_r[d]) && (fin_out_r[d] == '0)
+                      && !fin_err_r[d] && (commit_r[d] == STEP_NONE);
   assign upd_req_d = valid_r[d] && harq_en_r[d] && !desc_err_r[d] && hdr_done_r[d]
                      && (upd_r[d] == STEP_NONE);
   assign upd_req_o = valid_r[!d] && harq_en_r[!d] && !desc_err_r[!d] && hdr_done_r[!d]
                      && (upd_r[!d] == STEP_NONE);
-  assign hw_req_nxt = fin_req || upd_req_d || upd_req_o;
-  assign hw_slot_nxt = (fin_req || upd_req_d) ? d : !d;
-  assign hw_first_nxt = fin_req ? fin_issued_r[d] : 6'd0;
+  assign hw_req_nxt = map_req || commit_req || upd_req_d || upd_req_o;
+  assign hw_slot_nxt = (map_req || commit_req || upd_req_d) ? d : !d;
+  assign hw_first_nxt = map_req ? fin_issued_r[d] + 1'b1 : 6'd0;
   assign hw_beat_nxt = beat_at(hbase_r[hw_slot_nxt], hbase_inc_r[hw_slot_nxt], 16'(hw_first_nxt));
 
   // Register the header write request; a grant drops it for one cycle
@@ -678,10 +688,11 @@ module ym_harq
 
   always_ff @(posedge i_clk) begin
     hw_slot_r <= hw_slot_nxt;
-    hw_final_r <= fin_req;
+    hw_map_r <= map_req;
+    hw_commit_r <= commit_req;
     hw_first_r <= hw_first_nxt;
     hw_beat_r <= hw_beat_nxt;
-    hw_len_r <= fin_req ? burst_len(hdr_beats_r[d] - fin_issued_r[d], hw_beat_nxt[3:0]) : 5'd1;
+    hw_len_r <= map_req ? burst_len(map_beats_r[d] - fin_issued_r[d], hw_beat_nxt[3:0]) : 5'd1;
   end
 
   // AW arbitration; a burst of a slot whose UPDATING write failed is dropped
@@ -735,7 +746,7 @@ module ym_harq
   assign wq_push = aw_hdr_grant || aw_data_grant || aw_drop;
   assign wq_header = aw_hdr_grant;
   assign wq_drop = aw_drop;
-  assign wq_final = hw_final_r;
+  assign wq_final = hw_commit_r;
   assign wq_slot = aw_hdr_grant ? hw_slot_r : awd_slot;
   assign wq_first = hw_first_r;
   assign wq_len = aw_hdr_grant ? hw_len_r : awd_len;
@@ -758,7 +769,7 @@ module ym_harq
     .i_clr(clr),
     .i_valid(aw_hdr_grant || aw_data_grant),
     .o_ready(bk_ready),
-    .i_data({aw_hdr_grant ? (hw_final_r ? KIND_FINAL : KIND_UPD) : KIND_DATA,
+    .i_data({aw_hdr_grant ? ((hw_map_r || hw_commit_r) ? KIND_FINAL : KIND_UPD) : KIND_DATA,
              aw_hdr_grant ? hw_slot_r : awd_slot}),
     .o_valid(bk_valid),
     .i_ready(b_take),
@@ -796,8 +807,8 @@ module ym_harq
       || ((pend_r[d] == '0)
           && ((upd_r[d] == STEP_ERR)
               || ((upd_r[d] == STEP_OK) && wr_err_r[d])
-              || ((upd_r[d] == STEP_OK) && (fin_issued_r[d] == hdr_beats_r[d])
-                  && (fin_out_r[d] == '0)))));
+              || ((upd_r[d] == STEP_OK) && (fin_issued_r[d] == map_beats_r[d])
+                  && (fin_out_r[d] == '0) && (fin_err_r[d] || (commit_r[d] == STEP_OK))))));
   assign done_err = harq_en_r[d] && !desc_err_r[d]
                     && (hdr_err_r[d] || rd_err_r[d] || (upd_r[d] == STEP_ERR) || wr_err_r[d]
                         || fin_err_r[d]);
@@ -872,6 +883,7 @@ module ym_harq
         hdr_issued_r[s] <= '0;
         hdr_rcv_r[s] <= '0;
         upd_r[s] <= STEP_NONE;
+        commit_r[s] <= STEP_NONE;
         fin_issued_r[s] <= '0;
         fin_out_r[s] <= '0;
         pend_r[s] <= '0;
@@ -894,6 +906,7 @@ module ym_harq
           hdr_issued_r[s] <= '0;
           hdr_rcv_r[s] <= '0;
           upd_r[s] <= STEP_NONE;
+          commit_r[s] <= STEP_NONE;
           fin_issued_r[s] <= '0;
         end
 
@@ -917,18 +930,23 @@ module ym_harq
         // Errors of stored-data reads
         if (rd_r_err && (rk_slot == 1'(s))) rd_err_r[s] <= 1'b1;
 
-        // Header writes
+        // Header writes; a final response with the VALID write out is its own,
+        // because that write waits for every map response
         if (aw_hdr_grant && (hw_slot_r == 1'(s))) begin
-          if (hw_final_r) fin_issued_r[s] <= fin_issued_r[s] + 6'(hw_len_r);
+          if (hw_map_r) fin_issued_r[s] <= fin_issued_r[s] + 6'(hw_len_r);
+          else if (hw_commit_r) commit_r[s] <= STEP_OUT;
           else upd_r[s] <= STEP_OUT;
         end
         if (b_take && (bk_slot == 1'(s))) begin
           if (bk_kind == KIND_UPD) upd_r[s] <= b_err ? STEP_ERR : STEP_OK;
           if (bk_kind == KIND_FINAL && b_err) fin_err_r[s] <= 1'b1;
+          if (bk_kind == KIND_FINAL && (commit_r[s] == STEP_OUT)) begin
+            commit_r[s] <= b_err ? STEP_ERR : STEP_OK;
+          end
           if (bk_kind == KIND_DATA && b_err) wr_err_r[s] <= 1'b1;
         end
         fin_out_r[s] <= fin_out_r[s]
-                        + OUT_W'(aw_hdr_grant && hw_final_r && (hw_slot_r == 1'(s)))
+                        + OUT_W'(aw_hdr_grant && (hw_map_r || hw_commit_r) && (hw_slot_r == 1'(s)))
                         - OUT_W'(b_take && (bk_kind == KIND_FINAL) && (bk_slot == 1'(s)));
 
         // Data bursts closed and not yet answered or dropped
@@ -981,6 +999,7 @@ module ym_harq
       col_beats_r[alloc_ptr_r] <= tb_col_beats;
       blk_beats_r[alloc_ptr_r] <= 9'(tb_cols) * 9'(tb_col_beats);
       hdr_beats_r[alloc_ptr_r] <= 6'd1 + 6'((9'(i_tb_harq.num_cb) + 9'd3) >> 2);
+      map_beats_r[alloc_ptr_r] <= 6'((9'(i_tb_harq.num_cb) + 9'd3) >> 2);
     end
   end
 
@@ -1015,6 +1034,38 @@ module ym_harq
     done_ready && !clr |-> (slot_wr_out_r[d] == '0) && (pend_r[d] == '0));
   a_no_data_before_upd: assert property (@(posedge i_clk) disable iff (!i_rst_n || clr)
     aw_data_grant && !clr |-> upd_r[awd_slot] == STEP_OK);
+
+  // Error responses seen by each slot since it was allocated
+  logic [1:0] sva_data_err_r;
+  logic [1:0] sva_any_err_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clr) begin
+      sva_data_err_r <= '0;
+      sva_any_err_r <= '0;
+    end else begin
+      for (int s = 0; s < 2; s++) begin
+        if (slot_free[s]) begin
+          sva_data_err_r[s] <= 1'b0;
+          sva_any_err_r[s] <= 1'b0;
+        end
+        if (b_take && b_err && (bk_slot == 1'(s))) begin
+          sva_any_err_r[s] <= 1'b1;
+          if (bk_kind == KIND_DATA) sva_data_err_r[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Maps only behind OKAY data writes, VALID only behind OKAY data and map writes
+  a_map_after_data: assert property (@(posedge i_clk) disable iff (!i_rst_n || clr)
+    aw_hdr_grant && hw_map_r && !clr
+      |-> cmb_done_r[hw_slot_r] && (pend_r[hw_slot_r] == '0) && !sva_data_err_r[hw_slot_r]
+          && (upd_r[hw_slot_r] == STEP_OK) && (hw_first_r != '0));
+  a_valid_after_ok: assert property (@(posedge i_clk) disable iff (!i_rst_n || clr)
+    aw_hdr_grant && hw_commit_r && !clr
+      |-> cmb_done_r[hw_slot_r] && (pend_r[hw_slot_r] == '0) && (slot_wr_out_r[hw_slot_r] == '0)
+          && (fin_issued_r[hw_slot_r] == map_beats_r[hw_slot_r]) && !sva_any_err_r[hw_slot_r]
+          && (upd_r[hw_slot_r] == STEP_OK) && (hw_first_r == '0) && (hw_len_r == 5'd1));
   a_responses_expected: assert property (@(posedge i_clk) disable iff (!i_rst_n || clr)
     (r_take && !clr |-> rk_valid) and (b_take && !clr |-> bk_valid));
   a_busy_rule: assert property (@(posedge i_clk) disable iff (!i_rst_n || clr)
@@ -1028,7 +1079,8 @@ module ym_harq
   a_alloc_clean: assert property (@(posedge i_clk) disable iff (!i_rst_n || clr)
     tb_take && !clr |-> !hdr_done_r[alloc_ptr_r] && !rd_passed_r[alloc_ptr_r]
                         && !cmb_passed_r[alloc_ptr_r] && !cmb_done_r[alloc_ptr_r]
-                        && (upd_r[alloc_ptr_r] == STEP_NONE) && (fin_issued_r[alloc_ptr_r] == '0));
+                        && (upd_r[alloc_ptr_r] == STEP_NONE) && (commit_r[alloc_ptr_r] == STEP_NONE)
+                        && (fin_issued_r[alloc_ptr_r] == '0));
   a_stages_behind_done: assert property (@(posedge i_clk) disable iff (!i_rst_n || clr)
     valid_r[d] && !clr |-> ((h == d) || hdr_done_r[d]) && ((rd_ptr_r == d) || rd_passed_r[d])
                            && ((cmb_ptr_r == d) || cmb_passed_r[d]));

@@ -193,6 +193,8 @@ module ym_harq_tb;
     bit rd_err;
     bit upd_err;
     bit wr_err;
+    bit map_err;
+    bit commit_err;
     bit resubmit;
     int rx_pct;
   } job_t;
@@ -609,7 +611,7 @@ module ym_harq_tb;
         end
         if (rx[c] && j.harq_en && !j.upd_err) write_column(j, r, c, vals);
       end
-      if (j.harq_en && !j.upd_err) begin
+      if (j.harq_en && !j.upd_err && !j.wr_err) begin
         beat_t mb;
         mb = ref_peek(j.hbase + 1 + r / 4);
         if (r % 4 == 0) mb = '0;
@@ -618,7 +620,8 @@ module ym_harq_tb;
       end
     end
     if (j.harq_en && !j.upd_err) begin
-      ref_mem[j.hbase] = header_beat(j, j.wr_err ? HARQ_UPDATING : HARQ_VALID);
+      ref_mem[j.hbase] = header_beat(j, (j.wr_err || j.map_err || j.commit_err) ? HARQ_UPDATING
+                                                                                  : HARQ_VALID);
     end
   endtask
 
@@ -629,6 +632,268 @@ module ym_harq_tb;
         check_job(check_q[0]);
         if (!abort) void'(check_q.pop_front());
       end
+    end
+  end
+
+  // ---------------------------------------------------------------- write-burst order
+
+  // Every HARQ write burst is tied to the open job whose buffer it hits, and
+  // its place in the sequence UPDATING, data, maps, VALID is checked when its
+  // address is taken
+  typedef enum int {
+    WK_UPD,
+    WK_DATA,
+    WK_MAP,
+    WK_VALID
+  } wkind_e;
+
+  typedef struct {
+    int unsigned tag;
+    wkind_e kind;
+    longint beat;
+    int len;
+  } wburst_t;
+
+  typedef struct {
+    job_t job;
+    int upd_aw;
+    int upd_b;
+    bit upd_err;
+    int data_aw;
+    int data_b;
+    longint data_beats;
+    bit data_err;
+    int map_aw;
+    int map_b;
+    int map_next;
+    bit map_err;
+    int valid_aw;
+    int valid_b;
+    bit valid_err;
+  } wtrack_t;
+
+  wtrack_t wtrack [int unsigned];
+  wburst_t wb_resp_q [$];
+  wburst_t wb_data_q [$];
+  int w_beat_index = 0;
+  int unsigned map_bursts_seen = 0;
+  int unsigned map_splits_seen = 0;
+
+  function automatic int unsigned map_beats_of(job_t j);
+    return (j.num_cb + 3) / 4;
+  endfunction
+
+  function automatic longint buffer_end(job_t j);
+    return j.hbase + HDR_BEATS + longint'(j.num_cb) * ncols(j.bg2) * beats_of(j);
+  endfunction
+
+  // Data beats the job must write: every received column of every block
+  function automatic longint data_beats_of(job_t j);
+    longint n;
+    n = 0;
+    for (int unsigned r = 0; r < j.num_cb; r++) begin
+      n += longint'($countones(rx_maps[j.tag][r])) * beats_of(j);
+    end
+    return n;
+  endfunction
+
+  function automatic bit owner_of(longint beat, output job_t j);
+    foreach (done_q[i]) begin
+      if (done_q[i].harq_en && !done_q[i].desc_err && (beat >= done_q[i].hbase)
+          && (beat < buffer_end(done_q[i]))) begin
+        j = done_q[i];
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic wfail(int unsigned tag, string msg);
+    $error("tag %0d: %s", tag, msg);
+    errors++;
+  endtask
+
+  // Every data write answered OKAY, all of the job's data included
+  function automatic bit data_clean(wtrack_t t);
+    return (t.data_b == t.data_aw) && !t.data_err && (t.data_beats == data_beats_of(t.job));
+  endfunction
+
+  // Classify and check a write burst at its address handshake
+  task automatic on_aw(longint beat, int len);
+    job_t j;
+    wburst_t b;
+    wtrack_t t;
+    int unsigned map_beats;
+    if (!owner_of(beat, j)) begin
+      $error("write burst at beat %h hits no open buffer", beat);
+      errors++;
+      return;
+    end
+    if (!wtrack.exists(j.tag)) begin
+      t = '{default: 0};
+      t.job = j;
+      wtrack[j.tag] = t;
+    end
+    t = wtrack[j.tag];
+    map_beats = map_beats_of(j);
+    b.tag = j.tag;
+    b.beat = beat;
+    b.len = len;
+
+    if (beat == j.hbase) begin
+      if (len != 1) wfail(j.tag, $sformatf("header beat 0 in a %0d-beat burst", len));
+      if (t.upd_aw == 0) begin
+        b.kind = WK_UPD;
+        t.upd_aw++;
+        if (t.data_aw != 0 || t.map_aw != 0) wfail(j.tag, "UPDATING write late");
+      end else begin
+        b.kind = WK_VALID;
+        t.valid_aw++;
+        if (t.valid_aw > 1) wfail(j.tag, "beat 0 written more than twice");
+        if (t.upd_b != 1 || t.upd_err) wfail(j.tag, "VALID write without an OKAY UPDATING write");
+        if (!data_clean(t)) wfail(j.tag, "VALID write before every data write was OKAY");
+        if (t.map_next != int'(map_beats) || t.map_b != t.map_aw || t.map_err) begin
+          wfail(j.tag, $sformatf({"VALID write before every map burst was OKAY ",
+                                  "(%0d of %0d beats, %0d of %0d answered, error %0d)"},
+                                 t.map_next, map_beats, t.map_b, t.map_aw, t.map_err));
+        end
+      end
+    end else if (beat < j.hbase + 1 + map_beats) begin
+      int exp_len;
+      longint exp_beat;
+      b.kind = WK_MAP;
+      exp_beat = j.hbase + 1 + t.map_next;
+      exp_len = int'(map_beats) - t.map_next;
+      if (exp_len > 16 - int'(exp_beat % 16)) exp_len = 16 - int'(exp_beat % 16);
+      if (beat != exp_beat || len != exp_len) begin
+        wfail(j.tag, $sformatf("map burst at offset %0d of %0d beats, expected %0d of %0d",
+                               beat - j.hbase, len, exp_beat - j.hbase, exp_len));
+      end
+      if (t.upd_b != 1 || t.upd_err) wfail(j.tag, "map write without an OKAY UPDATING write");
+      if (!data_clean(t)) wfail(j.tag, "map write before every data write was OKAY");
+      if (t.valid_aw != 0) wfail(j.tag, "map write after the VALID write");
+      if (t.map_aw != 0) map_splits_seen++;
+      map_bursts_seen++;
+      t.map_aw++;
+      t.map_next += len;
+    end else if (beat < j.hbase + HDR_BEATS) begin
+      b.kind = WK_MAP;
+      wfail(j.tag, $sformatf("write into the header padding at offset %0d", beat - j.hbase));
+    end else begin
+      b.kind = WK_DATA;
+      if (t.upd_b != 1 || t.upd_err) wfail(j.tag, "data write without an OKAY UPDATING write");
+      if (t.map_aw != 0 || t.valid_aw != 0) wfail(j.tag, "data write after a header write");
+      t.data_aw++;
+      t.data_beats += len;
+    end
+    wtrack[j.tag] = t;
+    wb_resp_q.push_back(b);
+    wb_data_q.push_back(b);
+  endtask
+
+  task automatic on_b(logic [1:0] resp);
+    wburst_t b;
+    bit err;
+    if (wb_resp_q.size() == 0) return;
+    b = wb_resp_q.pop_front();
+    if (!wtrack.exists(b.tag)) return;
+    err = (resp != AXI_RESP_OKAY);
+    case (b.kind)
+      WK_UPD: begin
+        wtrack[b.tag].upd_b++;
+        if (err) wtrack[b.tag].upd_err = 1'b1;
+      end
+      WK_DATA: begin
+        wtrack[b.tag].data_b++;
+        if (err) wtrack[b.tag].data_err = 1'b1;
+      end
+      WK_MAP: begin
+        wtrack[b.tag].map_b++;
+        if (err) wtrack[b.tag].map_err = 1'b1;
+      end
+      default: begin
+        wtrack[b.tag].valid_b++;
+        if (err) wtrack[b.tag].valid_err = 1'b1;
+      end
+    endcase
+  endtask
+
+  // Beat 0 carries UPDATING first and VALID last, with the job's own fields
+  task automatic on_w(beat_t data, logic last);
+    if (wb_data_q.size() == 0) return;
+    if (w_beat_index == 0 && wtrack.exists(wb_data_q[0].tag)) begin
+      job_t j;
+      j = wtrack[wb_data_q[0].tag].job;
+      if (wb_data_q[0].kind == WK_UPD && data != header_beat(j, HARQ_UPDATING)) begin
+        wfail(j.tag, $sformatf("UPDATING beat %h", data[63:0]));
+      end
+      if (wb_data_q[0].kind == WK_VALID && data != header_beat(j, HARQ_VALID)) begin
+        wfail(j.tag, $sformatf("VALID beat %h", data[63:0]));
+      end
+    end
+    if (last) begin
+      void'(wb_data_q.pop_front());
+      w_beat_index = 0;
+    end else begin
+      w_beat_index++;
+    end
+  endtask
+
+  // At the outcome: every write answered, and the sequence cut where an error fell
+  task automatic check_writes_at_done(job_t j);
+    wtrack_t t;
+    if (!j.harq_en || j.desc_err) begin
+      if (wtrack.exists(j.tag)) wfail(j.tag, "HARQ writes of a job without HARQ");
+      return;
+    end
+    if (!wtrack.exists(j.tag)) begin
+      wfail(j.tag, "no HARQ write");
+      return;
+    end
+    t = wtrack[j.tag];
+    wtrack.delete(j.tag);
+    if (t.upd_b != t.upd_aw || t.data_b != t.data_aw || t.map_b != t.map_aw
+        || t.valid_b != t.valid_aw) begin
+      wfail(j.tag, "outcome before every write response");
+    end
+    if (t.upd_aw != 1) begin
+      wfail(j.tag, $sformatf("%0d UPDATING writes", t.upd_aw));
+    end else if (t.upd_err) begin
+      if (t.data_aw != 0 || t.map_aw != 0 || t.valid_aw != 0) begin
+        wfail(j.tag, "writes after a failed UPDATING write");
+      end
+    end else if (t.data_err) begin
+      if (t.map_aw != 0 || t.valid_aw != 0) wfail(j.tag, "header written after a data error");
+    end else begin
+      if (t.data_beats != data_beats_of(j)) begin
+        wfail(j.tag, $sformatf("%0d data beats written, expected %0d", t.data_beats,
+                               data_beats_of(j)));
+      end
+      if (t.map_next != int'(map_beats_of(j))) begin
+        wfail(j.tag, $sformatf("%0d map beats written, expected %0d", t.map_next,
+                               map_beats_of(j)));
+      end
+      if (t.valid_aw != (t.map_err ? 0 : 1)) begin
+        wfail(j.tag, $sformatf("%0d VALID writes with map error %0d", t.valid_aw, t.map_err));
+      end
+    end
+    if ((t.upd_err || t.data_err || t.map_err || t.valid_err)
+        != (j.upd_err || j.wr_err || j.map_err || j.commit_err)) begin
+      wfail(j.tag, $sformatf("write errors seen %0d%0d%0d%0d, expected otherwise", t.upd_err,
+                             t.data_err, t.map_err, t.valid_err));
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n || srst_clear) begin
+      wtrack.delete();
+      wb_resp_q.delete();
+      wb_data_q.delete();
+      w_beat_index = 0;
+    end else begin
+      if (awvalid && awready) on_aw(longint'(awaddr >> 6), int'(awlen) + 1);
+      if (wvalid && wready) on_w(wdata, wlast);
+      if (bvalid && bready) on_b(bresp);
     end
   end
 
@@ -666,6 +931,7 @@ module ym_harq_tb;
           $error("harq_done of tag %0d before its blocks were taken", j.tag);
           errors++;
         end
+        check_writes_at_done(j);
         jobs_done++;
       end
     end
@@ -679,10 +945,11 @@ module ym_harq_tb;
     while (done_q.size() > 0 || check_q.size() > 0) begin
       @(posedge clk);
       if (cycle - start > limit) begin
-        $display("slots valid %b hdr_done %b cmb_done %b upd %0d/%0d pend %0d/%0d fin %0d/%0d",
+        $display({"slots valid %b hdr_done %b cmb_done %b upd %0d/%0d pend %0d/%0d ",
+                  "maps %0d/%0d commit %0d/%0d"},
                  u_dut.valid_r, u_dut.hdr_done_r, u_dut.cmb_done_r, u_dut.upd_r[0],
                  u_dut.upd_r[1], u_dut.pend_r[0], u_dut.pend_r[1], u_dut.fin_issued_r[0],
-                 u_dut.fin_issued_r[1]);
+                 u_dut.fin_issued_r[1], u_dut.commit_r[0], u_dut.commit_r[1]);
         $display("pointers hdr %0d rd %0d cmb %0d done %0d, reads %0d writes %0d",
                  u_dut.hdr_ptr_r, u_dut.rd_ptr_r, u_dut.cmb_ptr_r, u_dut.done_ptr_r,
                  u_dut.rd_out_r, u_dut.wr_out_r);
@@ -764,7 +1031,7 @@ module ym_harq_tb;
   endtask
 
   task automatic test_random(int unsigned count);
-    longint bases [3] = '{64'h1000, 64'h9000, 64'h22000};
+    longint bases [3] = '{64'h1000, 64'h9007, 64'h2200D};
     bit ndi_of [3] = '{0, 0, 0};
     for (int unsigned i = 0; i < count; i++) begin
       job_t j;
@@ -772,7 +1039,7 @@ module ym_harq_tb;
       int unsigned zcs [8] = '{2, 15, 36, 64, 100, 208, 320, 384};
       k = $urandom_range(0, 2);
       if ($urandom_range(0, 99) < 15) ndi_of[k] = !ndi_of[k];
-      j = make_job(bases[k], zcs[$urandom_range(0, 7)], $urandom_range(1, 3),
+      j = make_job(bases[k], zcs[$urandom_range(0, 7)], $urandom_range(1, (k == 2) ? 24 : 3),
                    $urandom_range(0, 1), ndi_of[k], $urandom_range(0, 1),
                    $urandom_range(0, 99) < 85);
       if (last_of.exists(bases[k]) && $urandom_range(0, 99) < 60) begin
@@ -903,6 +1170,74 @@ module ym_harq_tb;
     drain_gap_pct = 10;
   endtask
 
+  // Check the header state that a job left in memory
+  task automatic expect_state(job_t j, logic [1:0] state, string what);
+    if (u_mem.peek(j.hbase)[1:0] != state) begin
+      $error("%s: header state %0d, expected %0d", what, u_mem.peek(j.hbase)[1:0], state);
+      errors++;
+    end
+  endtask
+
+  // A transport block and its chase on one buffer, the chase right behind it
+  task automatic test_header_run(longint base, int unsigned zc, int unsigned num_cb, bit bg2,
+                                 bit compand, int unsigned min_splits);
+    job_t a;
+    job_t b;
+    int unsigned splits;
+    splits = map_splits_seen;
+    a = make_job(base, zc, num_cb, bg2, 1'b1, compand, 1'b1);
+    b = a;
+    b.tag = next_tag;
+    next_tag++;
+    submit(a);
+    submit(b);
+    note(b);
+    wait_all();
+    expect_state(b, HARQ_VALID, "header run");
+    if (map_splits_seen - splits < min_splits) begin
+      $error("map run at offset %0d with C %0d split %0d times, expected %0d", base % 16,
+             num_cb, map_splits_seen - splits, min_splits);
+      errors++;
+    end
+  endtask
+
+  // A VALID buffer, then a chase whose write at beat err_beat (after skip
+  // clean passes) fails, then a chase that must flush
+  task automatic test_header_err(longint base, int unsigned num_cb, longint err_beat, int skip,
+                                 bit map_err);
+    job_t p;
+    job_t a;
+    job_t b;
+    p = make_job(base, 16, num_cb, 1'b1, 1'b0, 1'b0, 1'b1);
+    submit(p);
+    wait_all();
+    expect_state(p, HARQ_VALID, "before the error");
+    a = p;
+    a.tag = next_tag;
+    next_tag++;
+    a.map_err = map_err;
+    a.commit_err = !map_err;
+    a.exp_err = 1'b1;
+    u_mem.err_wr_beat = err_beat;
+    u_mem.err_wr_skip = skip;
+    submit(a);
+    wait_all();
+    if (u_mem.err_wr_beat >= 0) begin
+      $error("no write hit beat %h", err_beat);
+      errors++;
+      u_mem.err_wr_beat = -1;
+    end
+    expect_state(a, HARQ_UPDATING, map_err ? "after a failed map burst"
+                                           : "after a failed VALID write");
+    b = p;
+    b.tag = next_tag;
+    next_tag++;
+    submit(b);
+    note(b);
+    wait_all();
+    expect_state(b, HARQ_VALID, "chase after the error");
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -1005,6 +1340,25 @@ module ym_harq_tb;
       note(j);
       wait_all();
     end
+    compare_all();
+
+    // Maps go out as bursts cut at 1 KB, and beat 0 alone behind them
+    $display("ym_harq: header runs across 1 KB boundaries");
+    test_header_run(64'hC000C, 16, 30, 1'b1, 1'b0, 2);
+    test_header_run(64'hC4000, 36, 62, 1'b1, 1'b0, 2);
+    test_header_run(64'hC8005, 2, 62, 1'b1, 1'b1, 2);
+    test_header_run(64'hCC000, 2, 152, 1'b1, 1'b0, 4);
+    compare_all();
+
+    $display("ym_harq: error response on a map burst");
+    test_header_err(64'hD000C, 30, 64'hD0010, 0, 1'b1);
+    test_header_err(64'hD4000, 8, 64'hD4001, 0, 1'b1);
+    test_header_err(64'hD8000, 62, 64'hD8010, 0, 1'b1);
+    compare_all();
+
+    $display("ym_harq: error response on the VALID header write");
+    test_header_err(64'hDC000, 8, 64'hDC000, 1, 1'b0);
+    test_header_err(64'hE000C, 30, 64'hE000C, 1, 1'b0);
     compare_all();
 
     // Isolated one-beat stored columns complete while the combine is held
@@ -1155,7 +1509,8 @@ module ym_harq_tb;
     test_random(40);
     compare_all();
 
-    $display("ym_harq: %0d words checked, %0d outcomes", words_checked, jobs_done);
+    $display("ym_harq: %0d words checked, %0d outcomes, %0d map bursts, %0d split", words_checked,
+             jobs_done, map_bursts_seen, map_splits_seen);
     if (errors != 0) $fatal(1, "ym_harq: %0d errors", errors);
     $display("PASS ym_harq");
     $finish;

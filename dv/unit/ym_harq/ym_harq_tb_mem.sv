@@ -54,6 +54,7 @@ module ym_harq_tb_mem
   int valid_pct = 90;
   longint err_rd_beat = -1;
   longint err_wr_beat = -1;
+  int err_wr_skip = 0;
   bit rd_err_beats [longint];
 
   // Statistics
@@ -102,7 +103,7 @@ module ym_harq_tb_mem
     if (len > 8'd15) $error("%s burst longer than 16 beats: %0d", kind, len + 1);
     if (size != AXI_SIZE_64B) $error("%s burst size %0d", kind, size);
     if (burst != AXI_BURST_INCR) $error("%s burst type %0d", kind, burst);
-    if ((first >> 6) != (last >> 6)) $error("%s burst crosses 4 KB at %h", kind, addr);
+    if ((first >> 4) != (last >> 4)) $error("%s burst crosses 1 KB at %h", kind, addr);
   endfunction
 
   always @(posedge i_clk) begin
@@ -173,7 +174,13 @@ module ym_harq_tb_mem
         b.beat = longint'(i_awaddr >> 6);
         b.len = int'(i_awlen) + 1;
         b.err = (err_wr_beat >= 0) && hits(b.beat, b.len, err_wr_beat);
-        if (b.err) err_wr_beat = -1;
+        // Let the first err_wr_skip bursts over the beat pass
+        if (b.err && (err_wr_skip > 0)) begin
+          err_wr_skip--;
+          b.err = 1'b0;
+        end else if (b.err) begin
+          err_wr_beat = -1;
+        end
         wq.push_back(b);
         wr_out++;
         if (wr_out > wr_out_max) wr_out_max = wr_out;
