@@ -16,3 +16,6 @@ define elab_run
 $(ELAB_TOOL) lint --top ym_top --rules chip --no-latches $(2) -f $(1) > $(3) 2>&1; \
   status=$$?; tail -n 5 $(3); exit $$status
 endef
+
+# Start the design from a random state of every variable: $(call sim_random_state,MODULE)
+sim_random_state = --two-state=random:$(SIM_SEED) --two-state-module $(1)
