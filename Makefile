@@ -59,7 +59,7 @@ $(RESULTS)/top-%: FORCE
 	@mkdir -p $(RESULTS) $(BUILD)/top/$*
 	@echo "top: $*"
 	@if $(PYTHON) dv/model/gen_case.py dv/tests/cases/$*.yaml $(BUILD)/top/$* > $(BUILD)/top/$*/gen.log 2>&1 \
-	  && ( $(call sim_run,dv/tb/files.f,ym_tb,$(BUILD)/top/$*/sim.log,+case_dir=$(BUILD)/top/$* $$(cat $(BUILD)/top/$*/sim_args 2>/dev/null)) ) \
+	  && ( $(call sim_run,dv/tb/files.f,ym_tb,$(BUILD)/top/$*/sim.log,$(call sim_random_state,ym_top) +case_dir=$(BUILD)/top/$* $$(cat $(BUILD)/top/$*/sim_args 2>/dev/null)) ) \
 	  && grep -q "PASS $*" $(BUILD)/top/$*/sim.log; \
 	  then echo pass > $@; else echo fail > $@; fi
 

@@ -235,7 +235,7 @@ module ym_crc_wide
   a_sel_legal: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
     i_start |-> (i_sel < 2'd3));
   a_reset_idle: assert property (@(posedge i_clk)
-    $past(!i_rst_n || i_clr) |-> !o_busy && !o_done);
+    !i_rst_n || i_clr |=> !o_busy && !o_done);
 `endif
 
 endmodule

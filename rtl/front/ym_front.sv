@@ -441,7 +441,7 @@ module ym_front
   a_tb_out_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_tb_out_valid && !i_tb_out_ready |=> $past(srst_clear) || (o_tb_out_valid && $stable(o_tb_out)));
   a_quiet_in_reset: assert property (@(posedge i_clk)
-    !i_rst_n && $past(!i_rst_n) |-> !o_s_axil_awready && !o_s_axil_wready && !o_s_axil_arready
+    !i_rst_n ##1 !i_rst_n |-> !o_s_axil_awready && !o_s_axil_wready && !o_s_axil_arready
       && !o_s_axil_bvalid && !o_s_axil_rvalid && !o_m_axi_host_arvalid
       && !o_m_axi_host_rready && !o_cmpl_awvalid && !o_cmpl_wvalid && !o_cmpl_bready
       && !o_ing_done_ready && !o_harq_done_ready && !o_out_done_ready

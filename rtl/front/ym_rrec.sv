@@ -682,7 +682,7 @@ module ym_rrec
       .i_we(ram_we[b]),
       .i_waddr(ram_waddr[b]),
       .i_wdata(ram_wdata[b]),
-      .i_re(ram_re[b]),
+      .i_re(ram_re[b] && i_rst_n),
       .i_raddr(ram_raddr[b]),
       .o_rdata(ram_rdata[b])
     );

@@ -112,7 +112,7 @@ module ym_crc_tb
 
 `ifndef SYNTHESIS
   a_reset_idle: assert property (@(posedge i_clk)
-    $past(!i_rst_n || i_clr) |-> !o_valid && !o_ok);
+    !i_rst_n || i_clr |=> !o_valid && !o_ok);
 `endif
 
 endmodule
