@@ -7,6 +7,7 @@ JOBS ?= $(shell nproc)
 
 include tools/flow.mk
 include tools/synth.mk
+include dv/coverage.mk
 
 RTL_F := rtl/ym.f
 MODELS_F := rtl/lib/macros/models.f
@@ -93,6 +94,7 @@ ci:
 	$(MAKE) --no-print-directory formal
 	$(MAKE) --no-print-directory mutants
 	$(MAKE) --no-print-directory test
+	$(MAKE) --no-print-directory coverage
 
 # Formal proofs; an undecided proof fails
 .PHONY: formal

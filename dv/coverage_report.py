@@ -1,0 +1,330 @@
+#!/usr/bin/env python3
+"""Line and branch coverage of the RTL from Verilator coverage files."""
+
+import argparse
+import collections
+import os
+import re
+import sys
+
+import yaml
+
+RTL_PREFIX = "rtl/"
+RETURN = re.compile(r"\breturn\b")
+EXCLUDED_PREFIXES = ("rtl/lib/macros/",)
+KINDS = ("line", "branch", "all")
+
+
+def top_cases(case_dir):
+    """Names of the top-level cases without a long: 1 key."""
+    names = []
+    for entry in sorted(os.listdir(case_dir)):
+        if not entry.endswith(".yaml"):
+            continue
+        with open(os.path.join(case_dir, entry)) as handle:
+            spec = yaml.safe_load(handle) or {}
+        config = spec.get("config") or {}
+        if str(spec.get("long", 0)) == "1" or str(config.get("long", 0)) == "1":
+            continue
+        names.append(entry[: -len(".yaml")])
+    return names
+
+
+def parse_lines(text):
+    """Source lines of an S field such as 37,39-41."""
+    lines = set()
+    for part in text.split(","):
+        part = part.strip()
+        if not part:
+            continue
+        if "-" in part:
+            first, last = part.split("-", 1)
+            lines.update(range(int(first), int(last) + 1))
+        else:
+            lines.add(int(part))
+    return lines
+
+
+def read_points(path):
+    """Points of one coverage file as (fields, count)."""
+    points = []
+    with open(path, encoding="latin-1") as handle:
+        for raw in handle:
+            if not raw.startswith("C '"):
+                continue
+            key, _, count = raw.rstrip("\n").rpartition("' ")
+            fields = {}
+            for item in key[3:].split("\x01"):
+                if "\x02" in item:
+                    name, value = item.split("\x02", 1)
+                    fields[name] = value
+            points.append((fields, int(count)))
+    return points
+
+
+def in_scope(path):
+    return path.startswith(RTL_PREFIX) and not path.startswith(EXCLUDED_PREFIXES)
+
+
+class Waiver:
+    def __init__(self, where, kind, text, reason, origin):
+        match = re.fullmatch(r"([^:\s]+):(\d+)(?:-(\d+))?", where)
+        if not match:
+            raise ValueError(f"{origin}: location must be FILE:LINE or FILE:FIRST-LAST")
+        if kind not in KINDS:
+            raise ValueError(f"{origin}: kind must be one of {', '.join(KINDS)}")
+        if len(reason.split()) < 3:
+            raise ValueError(f"{origin}: a waiver needs a written reason")
+        self.path = match.group(1)
+        self.first = int(match.group(2))
+        self.last = int(match.group(3) or match.group(2))
+        self.kind = kind
+        self.text = " ".join(text.split())
+        self.reason = reason
+        self.origin = origin
+        self.used = 0
+
+    def covers(self, path, line, kind):
+        return (path == self.path and self.first <= line <= self.last
+                and self.kind in (kind, "all"))
+
+
+def read_waivers(path):
+    waivers = []
+    if not os.path.exists(path):
+        return waivers
+    with open(path) as handle:
+        for number, raw in enumerate(handle, 1):
+            line = raw.strip()
+            if not line or line.startswith("#"):
+                continue
+            parts = [part.strip() for part in line.split("|")]
+            if len(parts) != 4:
+                raise ValueError(f"{path}:{number}: expected FILE:LINES | KIND | TEXT | REASON")
+            waivers.append(Waiver(*parts, origin=f"{path}:{number}"))
+    return waivers
+
+
+def check_waiver_text(waivers, sources):
+    """Fail a waiver whose first line no longer holds its text, so it never drifts."""
+    errors = []
+    for waiver in waivers:
+        lines = sources.get(waiver.path)
+        if lines is None or waiver.last > len(lines):
+            errors.append(f"{waiver.origin}: {waiver.path}:{waiver.first} does not exist")
+            continue
+        found = " ".join(lines[waiver.first - 1].split())
+        if waiver.text not in found:
+            errors.append(f"{waiver.origin}: line {waiver.first} reads '{found}', "
+                          f"not '{waiver.text}'")
+    return errors
+
+
+def load_sources(paths):
+    sources = {}
+    for path in paths:
+        try:
+            with open(path, encoding="utf-8", errors="replace") as handle:
+                sources[path] = handle.read().split("\n")
+        except OSError:
+            sources[path] = None
+    return sources
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def summarize(dat_path, waivers, out_dir):
+    points = read_points(dat_path)
+
+    # Sum each point over parameterizations and instances, so a line or branch
+    # is covered when any instance ran it; files outside rtl/ and the macro
+    # models are left out
+    branches = collections.Counter()
+    branch_lines = {}
+    line_hits = collections.defaultdict(int)
+    for fields, count in points:
+        path = fields.get("f", "")
+        kind = fields.get("t", "")
+        if not in_scope(path) or kind not in ("line", "branch"):
+            continue
+        if kind == "branch":
+            key = (path, int(fields["l"]), int(fields.get("n", 0)), fields.get("o", ""))
+            branches[key] += count
+            branch_lines[key] = parse_lines(fields.get("S", "")) or {key[1]}
+        for line in parse_lines(fields.get("S", "")):
+            line_hits[(path, line)] = max(line_hits[(path, line)], count)
+
+    files = sorted({key[0] for key in branches} | {key[0] for key in line_hits})
+    sources = load_sources(files + [waiver.path for waiver in waivers])
+    errors = check_waiver_text(waivers, sources)
+
+    # Apply waivers
+    def waived(path, line, kind):
+        for waiver in waivers:
+            if waiver.covers(path, line, kind):
+                waiver.used += 1
+                return True
+        return False
+
+    stats = {path: {"lines": [0, 0], "branches": [0, 0], "waived": 0} for path in files}
+    missed_lines = collections.defaultdict(list)
+    missed_branches = collections.defaultdict(list)
+    for (path, line), count in sorted(line_hits.items()):
+        if waived(path, line, "line"):
+            stats[path]["waived"] += 1
+            continue
+        stats[path]["lines"][1] += 1
+        if count:
+            stats[path]["lines"][0] += 1
+        else:
+            missed_lines[path].append(line)
+    for (path, line, column, label), count in sorted(branches.items()):
+        if waived(path, line, "branch"):
+            stats[path]["waived"] += 1
+            continue
+        stats[path]["branches"][1] += 1
+        if count:
+            stats[path]["branches"][0] += 1
+        else:
+            missed_branches[path].append((line, label, branch_lines[(path, line, column, label)]))
+    for waiver in waivers:
+        if waiver.used == 0:
+            errors.append(f"{waiver.origin}: waiver matches no coverage point")
+
+    # Group files by directory
+    groups = collections.OrderedDict()
+    for path in files:
+        groups.setdefault(os.path.dirname(path), []).append(path)
+
+    def add(total, part):
+        for name in ("lines", "branches"):
+            total[name][0] += part[name][0]
+            total[name][1] += part[name][1]
+        total["waived"] += part["waived"]
+
+    def row(name, entry):
+        lines, branches_ = entry["lines"], entry["branches"]
+        return (f"{name:<34} {percent(*lines):6.1f}% {lines[0]:>5}/{lines[1]:<5} "
+                f"{percent(*branches_):6.1f}% {branches_[0]:>5}/{branches_[1]:<5} "
+                f"{entry['waived']:>4}")
+
+    header = f"{'unit':<34} {'lines':>20} {'branches':>20} {'waived':>5}"
+    report = [header]
+    total = {"lines": [0, 0], "branches": [0, 0], "waived": 0}
+    for directory, members in groups.items():
+        group = {"lines": [0, 0], "branches": [0, 0], "waived": 0}
+        for path in members:
+            add(group, stats[path])
+        add(total, group)
+        report.append(row(directory + "/", group))
+        for path in members:
+            report.append(row("  " + os.path.basename(path), stats[path]))
+    report.append(row("total", total))
+
+    # List every missed line and branch with its source text. Verilator never
+    # counts a branch or case item that ends in a return, so such a point is
+    # marked: it reads zero whether or not it ran.
+    detail = []
+    unknown = {"line": 0, "branch": 0}
+
+    def text_of(lines, line):
+        return lines[line - 1].strip() if 0 < line <= len(lines) else ""
+
+    def ends_in_return(lines, body):
+        return any(RETURN.search(text_of(lines, line)) for line in body)
+
+    for path in files:
+        lines = sources.get(path) or []
+        if not missed_lines[path] and not missed_branches[path]:
+            continue
+        detail.append(f"== {path}")
+        for line in missed_lines[path]:
+            mark = ""
+            if ends_in_return(lines, [line]):
+                mark = "(return, not countable) "
+                unknown["line"] += 1
+            detail.append(f"  line   {line:>5}  {mark}{text_of(lines, line)}")
+        for line, label, body in missed_branches[path]:
+            mark = ""
+            if label in ("if", "else") and ends_in_return(lines, body):
+                mark = "(return, not countable) "
+                unknown["branch"] += 1
+            detail.append(f"  branch {line:>5}  [{label}] {mark}{text_of(lines, line)}")
+
+    os.makedirs(out_dir, exist_ok=True)
+    with open(os.path.join(out_dir, "summary.txt"), "w") as handle:
+        handle.write("\n".join(report) + "\n")
+    with open(os.path.join(out_dir, "missed.txt"), "w") as handle:
+        handle.write("\n".join(detail) + "\n")
+    return report, total, errors, unknown
+
+
+def run_table(status_dir):
+    rows = []
+    if not os.path.isdir(status_dir):
+        return rows
+    for entry in sorted(os.listdir(status_dir)):
+        if entry.endswith(".status"):
+            with open(os.path.join(status_dir, entry)) as handle:
+                rows.append((entry[: -len(".status")], handle.read().strip()))
+    return rows
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    sub = parser.add_subparsers(dest="command", required=True)
+    cases = sub.add_parser("cases", help="list the top-level cases without long: 1")
+    cases.add_argument("case_dir")
+    report = sub.add_parser("report", help="summarize a merged coverage file")
+    report.add_argument("dat")
+    report.add_argument("--waivers", default="dv/coverage_waivers.txt")
+    report.add_argument("--out", default="build/coverage")
+    report.add_argument("--runs", help="folder of <run>.status files")
+    report.add_argument("--min", type=float, default=90.0)
+    args = parser.parse_args()
+
+    if args.command == "cases":
+        print("\n".join(top_cases(args.case_dir)))
+        return 0
+
+    try:
+        waivers = read_waivers(args.waivers)
+    except ValueError as error:
+        print(f"coverage: bad waiver: {error}")
+        return 1
+    if not os.path.exists(args.dat):
+        print(f"coverage: {args.dat} is missing")
+        return 1
+
+    # Show the runs, failing ones included
+    runs = run_table(args.runs) if args.runs else []
+    failed = [name for name, status in runs if status != "pass"]
+    for name, status in runs:
+        if status != "pass":
+            print(f"coverage: run {name} {status.upper()} (its coverage is counted)")
+    if runs:
+        print(f"coverage: {len(runs) - len(failed)} runs passed, {len(failed)} failed")
+
+    lines, total, errors, unknown = summarize(args.dat, waivers, args.out)
+    print("\n".join(lines))
+    print(f"coverage: {unknown['line']} lines and {unknown['branch']} branches end in a return, "
+          "which Verilator never counts; they stay in the totals as missed")
+    print(f"coverage: missed lines and branches in {os.path.join(args.out, 'missed.txt')}")
+    for error in errors:
+        print(f"coverage: waiver error: {error}")
+    line_pct = percent(*total["lines"])
+    branch_pct = percent(*total["branches"])
+    print(f"coverage: lines {line_pct:.1f}% branches {branch_pct:.1f}%")
+    if not total["lines"][1] or not total["branches"][1]:
+        print("coverage: no RTL coverage point found")
+        return 1
+    if errors or line_pct < args.min or branch_pct < args.min:
+        print(f"coverage: FAIL (minimum {args.min:.1f}% each, waivers must all apply)")
+        return 1
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
