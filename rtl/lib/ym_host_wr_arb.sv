@@ -175,7 +175,7 @@ module ym_host_wr_arb
   assign o_cmpl_bvalid = i_m_axi_host_bvalid && b_to_cmpl;
   assign o_out_bresp = i_m_axi_host_bresp;
   assign o_cmpl_bresp = i_m_axi_host_bresp;
-  assign o_m_axi_host_bready = i_rst_n && (b_to_cmpl ? i_cmpl_bready : i_out_bready);
+  assign o_m_axi_host_bready = i_rst_n && (!i_m_axi_host_bvalid || (b_to_cmpl ? i_cmpl_bready : i_out_bready));
 
 `ifndef SYNTHESIS
   a_aw_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
