@@ -255,7 +255,6 @@ module ym_harq_bursts
     || (i_tb_harq.job.harq_addr[AXI_ADDR_W-1:REGION_HI+1] == '0
         && !i_tb_harq.job.harq_addr[REGION_LO-1] && i_tb_harq.job.harq_addr[5:0] == '0));
 
-
   // Cover runs only: a plain path with a ready memory and error-free responses
   if (COVER_PATH) begin : g_cover_path
     assume property (@(posedge i_clk) init_r || (i_rst_n && !i_srst_request));
@@ -478,7 +477,6 @@ module ym_harq_bursts
   a_done_after_writes: assert property (@(posedge i_clk) !CHECK_DONE || !armed_r || !harq_done_valid
     || (head_wr_open == '0 && !(awvalid && aw_owned && aw_owner == head_seq)));
 
-
   // Invariants that make the proof inductive
   localparam logic [1:0] SRST_IDLE = 2'd0;
   localparam logic [1:0] SRST_CLEAR = 2'd3;
@@ -622,7 +620,6 @@ module ym_harq_bursts
     || (awq_count <= 4'd8
         && u_dut.u_wr.u_aw_fifo.wr_ptr_r == 3'(u_dut.u_wr.u_aw_fifo.rd_ptr_r + 3'(awq_count))));
 
-
   // Write data still to come for granted bursts
   logic [4:0] wq_count;
   logic [4:0] wq_data_cnt;
@@ -650,7 +647,7 @@ module ym_harq_bursts
   a_w_pending: assert property (@(posedge i_clk) !armed_r
     || (32'(u_dut.wr_out_r) == 32'(wl_open_r) + 32'(wq_data_cnt) + 32'(out_last_cnt)
                                + 32'(u_dut.u_wr.rd_inflight_r && u_dut.u_wr.rd_last_r)
-        && wq_count <= 5'd16 && out_count <= 3'd4
+        && wq_count <= 5'd16 && 32'(out_count) + 32'(u_dut.u_wr.rd_inflight_r) <= 4
         && u_dut.u_wr.u_wq_fifo.wr_ptr_r == 4'(u_dut.u_wr.u_wq_fifo.rd_ptr_r + 4'(wq_count))
         && u_dut.u_wr.u_out_fifo.wr_ptr_r == 2'(u_dut.u_wr.u_out_fifo.rd_ptr_r + 2'(out_count))));
 
@@ -719,7 +716,6 @@ module ym_harq_bursts
     || (slot_valid[u_dut.hdr_slot_r] && slot_harq[u_dut.hdr_slot_r]
         && region_of(u_dut.hdr_rd_beat_r, u_dut.hdr_slot_r)));
 
-
   // Busy rule: the younger of two blocks on one buffer has not started
   logic [1:0][3:0] rk_cnt;
   logic young;
@@ -764,7 +760,6 @@ module ym_harq_bursts
   end
 
   a_slot_quiet: assert property (@(posedge i_clk) !CHECK_DONE || !armed_r || &slot_quiet_ok);
-
 
   // Write pipeline from the combine to the write buffer, oldest item first
   localparam int unsigned ITEMS = 4;
@@ -811,7 +806,6 @@ module ym_harq_bursts
                 && u_dut.u_comb.harq_en_r == u_dut.harq_en_r[comb_slot]
                 && (2'(u_dut.u_comb.state_r) != 2'd3 || u_dut.u_comb.harq_en_r)))));
 
-
   // Stage pointers follow the oldest slot and the stages it has passed
   logic [1:0] cmb_passed;
 
@@ -826,7 +820,6 @@ module ym_harq_bursts
         && (!cmb_passed[!done_ptr] || cmb_passed[done_ptr])
         && (!slot_hdr_done[!done_ptr] || slot_hdr_done[done_ptr])
         && (!comb_busy || !cmb_passed[comb_slot])));
-
 
   // Header beats issued, received and still to come
   logic [1:0][8:0] hdr_out;
@@ -866,12 +859,10 @@ module ym_harq_bursts
   a_headers: assert property (@(posedge i_clk) !CHECK_DONE || !armed_r || &hdr_ok && &ar_len_ok
     && (!u_dut.hdr_req_r
         || (u_dut.hdr_slot_r == u_dut.hdr_ptr_r && !slot_hdr_done[u_dut.hdr_slot_r]
-            && u_dut.hdr_rd_len_r != '0
+            && u_dut.hdr_rd_len_r != '0 && u_dut.hdr_rd_len_r <= 5'd16
             && 7'(slot_hdr_issued[u_dut.hdr_slot_r]) + 7'(u_dut.hdr_rd_len_r)
                <= 7'(slot_hdr_beats[u_dut.hdr_slot_r])))
     && (!u_dut.ar_valid_r || !rk_tail[1] || (u_dut.ar_len_r != '0 && u_dut.ar_len_r <= 5'd16)));
-
-
 
   // Header writes: UPDATING once the header is read, then maps and VALID once the data is answered
   localparam logic [1:0] STEP_OK = 2'd2;
