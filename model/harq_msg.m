@@ -9,17 +9,19 @@ const
   BUSY_TO_FINAL: true;      -- false ends the busy period at the last data response
   UPD_AFTER_HDR_RD: true;   -- false lets the UPDATING write race the header read
   FLUSH_ON_RESUBMIT: true;  -- host sets harq_flush on jobs resent after a soft reset
+  VALID_AFTER_MAPS: true;   -- false writes VALID in the first map burst
 
 type
   tx_t: 0..NTX-1;
   txn_t: 0..NTX;
   slot_t: 0..1;
+  part_t: 0..1;      -- map bursts, each holding the maps of its own code blocks
   ring_t: 0..RING-1;
   qcnt_t: 0..QMAX;
   qidx_t: 0..QMAX-1;
   set_t: array [tx_t] of boolean;
   hstate_t: enum { H_EMPTY, H_VALID, H_UPDATING };
-  kind_t: enum { K_HDR, K_DATA, K_UPD, K_FINAL };
+  kind_t: enum { K_HDR, K_DATA, K_UPD, K_MAP, K_VALID };
   step_t: enum { S_NONE, S_OUT, S_OK, S_ERR };
   phase_t: enum { P_FREE, P_WAIT, P_HDR, P_RUN, P_DONE };
 
@@ -33,6 +35,7 @@ type
     kind: kind_t;
     slot: slot_t;
     ok: boolean;
+    part: part_t;
     state: hstate_t;
     ndi: boolean;
     data: set_t;
@@ -50,7 +53,8 @@ type
     rd: step_t;         -- stored-data read
     upd: step_t;        -- UPDATING header write
     wr: step_t;         -- data write
-    fin: step_t;        -- VALID header write
+    map: array [part_t] of step_t;  -- map bursts
+    valid: step_t;      -- VALID header write
     flush: boolean;
     combined: boolean;
     stored: set_t;
@@ -98,6 +102,7 @@ var
   mem_state: hstate_t;
   mem_ndi: boolean;
   mem_data: set_t;
+  mem_map: array [part_t] of set_t;  -- contents that each map part describes
   hdr_data: set_t;      -- ghost: contents that the VALID header vouches for
   err_left: 0..ERR_BUDGET;
 
@@ -149,6 +154,28 @@ end;
 function older(s: slot_t): boolean;
 begin
   return slot[s].seq = 0;
+end;
+
+function answered(x: step_t): boolean;
+begin
+  return x = S_OK | x = S_ERR;
+end;
+
+function map_err(s: slot_t): boolean;
+begin
+  return exists k: part_t do slot[s].map[k] = S_ERR endexists;
+end;
+
+-- Every write the transport block will make has its response
+function writes_over(s: slot_t): boolean;
+begin
+  if slot[s].upd = S_ERR | slot[s].wr = S_ERR then
+    return true;
+  end;
+  if !(forall k: part_t do answered(slot[s].map[k]) endforall) then
+    return false;
+  end;
+  return map_err(s) | !VALID_AFTER_MAPS | answered(slot[s].valid);
 end;
 
 procedure clear_slot(s: slot_t);
@@ -213,7 +240,8 @@ ruleset s: slot_t do
     slot[s].rd := S_NONE;
     slot[s].upd := S_NONE;
     slot[s].wr := S_NONE;
-    slot[s].fin := S_NONE;
+    for k: part_t do slot[s].map[k] := S_NONE; end;
+    slot[s].valid := S_NONE;
     slot[s].combined := false;
     slot[s].err := false;
     undefine desc_ring[desc_cons];
@@ -306,30 +334,50 @@ ruleset s: slot_t do
     slot[s].wr := S_OUT;
   end;
 
+  -- Map bursts go out in address order, and an error on one does not stop the other
+  ruleset k: part_t do
+    rule "harq map write"
+      !quiesce & slot[s].phase = P_RUN & slot[s].wr = S_OK & slot[s].map[k] = S_NONE
+      & (k = 0 | slot[s].map[0] != S_NONE) & aw_q.count < QMAX
+    ==>
+      var m: msg_t;
+    begin
+      m := make_msg(K_MAP, s);
+      m.part := k;
+      m.data := slot[s].result;
+      -- the faulty order carries beat 0 as VALID in the first map burst
+      if !VALID_AFTER_MAPS & k = 0 then
+        m.state := H_VALID;
+        m.ndi := slot[s].desc.ndi;
+      end;
+      push(aw_q, m);
+      slot[s].map[k] := S_OUT;
+    end;
+  end;
+
   rule "harq valid header write"
-    !quiesce & slot[s].phase = P_RUN & slot[s].wr = S_OK & slot[s].fin = S_NONE
-    & aw_q.count < QMAX
+    VALID_AFTER_MAPS & !quiesce & slot[s].phase = P_RUN
+    & (forall k: part_t do slot[s].map[k] = S_OK endforall)
+    & slot[s].valid = S_NONE & aw_q.count < QMAX
   ==>
     var m: msg_t;
   begin
-    m := make_msg(K_FINAL, s);
+    m := make_msg(K_VALID, s);
     m.ndi := slot[s].desc.ndi;
     m.data := slot[s].result;
     push(aw_q, m);
-    slot[s].fin := S_OUT;
+    slot[s].valid := S_OUT;
   end;
 
   -- Report done after the combine and the last write response
   rule "harq done"
     slot[s].phase = P_RUN & older(s) & cmpl_q_count < 2 & slot[s].combined
-    & (slot[s].upd = S_ERR
-       | slot[s].wr = S_ERR
-       | slot[s].fin = S_OK | slot[s].fin = S_ERR)
+    & writes_over(s)
   ==>
     slot[s].phase := P_DONE;
     cmpl_q[cmpl_q_count].tx := slot[s].desc.tx;
-    cmpl_q[cmpl_q_count].err := slot[s].err | slot[s].fin = S_ERR
-                                | slot[s].wr = S_ERR | slot[s].upd = S_ERR;
+    cmpl_q[cmpl_q_count].err := slot[s].err | slot[s].upd = S_ERR | slot[s].wr = S_ERR
+                                | map_err(s) | slot[s].valid = S_ERR;
     cmpl_q_count := cmpl_q_count + 1;
   end;
 
@@ -388,9 +436,12 @@ begin
   case K_DATA:
     assert slot[s].wr = S_OUT "unexpected data response";
     slot[s].wr := m.ok ? S_OK : S_ERR;
-  case K_FINAL:
-    assert slot[s].fin = S_OUT "unexpected header response";
-    slot[s].fin := m.ok ? S_OK : S_ERR;
+  case K_MAP:
+    assert slot[s].map[m.part] = S_OUT "unexpected map response";
+    slot[s].map[m.part] := m.ok ? S_OK : S_ERR;
+  case K_VALID:
+    assert slot[s].valid = S_OUT "unexpected header response";
+    slot[s].valid := m.ok ? S_OK : S_ERR;
   else
     error "bad write response kind";
   endswitch;
@@ -435,7 +486,14 @@ ruleset fail: boolean; applied: boolean do
         mem_ndi := m.ndi;
       case K_DATA:
         mem_data := m.data;
-      case K_FINAL:
+      case K_MAP:
+        mem_map[m.part] := m.data;
+        if !isundefined(m.state) then
+          mem_state := m.state;
+          mem_ndi := m.ndi;
+          hdr_data := m.data;
+        end;
+      case K_VALID:
         mem_state := H_VALID;
         mem_ndi := m.ndi;
         hdr_data := m.data;
@@ -565,6 +623,7 @@ startstate
   mem_state := H_EMPTY;
   mem_ndi := false;
   mem_data := empty_set();
+  for k: part_t do mem_map[k] := empty_set(); end;
   hdr_data := empty_set();
   err_left := ERR_BUDGET;
   tx_ok := empty_set();
@@ -572,8 +631,12 @@ end;
 
 -- Invariants
 
-invariant "valid header vouches for the stored data"
-  mem_state = H_VALID -> (forall t: tx_t do mem_data[t] = hdr_data[t] endforall);
+invariant "valid header vouches for the stored data and maps"
+  mem_state = H_VALID
+  -> (forall t: tx_t do
+        mem_data[t] = hdr_data[t]
+        & (forall k: part_t do mem_map[k][t] = hdr_data[t] endforall)
+      endforall);
 
 invariant "one owner per HARQ buffer"
   !(slot[0].phase = P_RUN & slot[1].phase = P_RUN)
@@ -584,6 +647,18 @@ invariant "one owner per HARQ buffer"
 invariant "no data write before the updating header is acknowledged"
   forall s: slot_t do
     (slot[s].phase = P_RUN & slot[s].wr != S_NONE) -> slot[s].upd = S_OK
+  endforall;
+
+invariant "no map write before every data write is acknowledged"
+  forall s: slot_t do
+    (slot[s].phase = P_RUN & (exists k: part_t do slot[s].map[k] != S_NONE endexists))
+    -> slot[s].wr = S_OK
+  endforall;
+
+invariant "no valid header write before every map write is acknowledged"
+  forall s: slot_t do
+    (slot[s].phase = P_RUN & slot[s].valid != S_NONE)
+    -> (forall k: part_t do slot[s].map[k] = S_OK endforall)
   endforall;
 
 invariant "done only after every write response"

@@ -12,6 +12,7 @@ const
   AWQ: 2;            -- closed bursts waiting for AW
   ERR_BUDGET: 1;
   NADDR: 8;          -- beat addresses of the soft data
+  MAP_BEATS: 3;      -- header beats 1 to MAP_BEATS hold the maps, two bursts at either alignment
 
 type
   blk_t: 0..NBLK-1;
@@ -22,7 +23,9 @@ type
   len_t: 1..MAXB;
   beat_t: 0..MAXB;
   step_t: enum { S_NONE, S_OUT, S_OK, S_ERR };
-  kind_t: enum { K_HDR, K_DATA, K_UPD, K_FINAL };
+  map_beat_t: 1..MAP_BEATS;
+  map_next_t: 1..MAP_BEATS+1;
+  kind_t: enum { K_HDR, K_DATA, K_UPD, K_MAP, K_VALID };
   map_t: array [blk_t] of array [col_t] of boolean;
 
   burst_t: record
@@ -46,7 +49,10 @@ var
   -- header and write control
   hdr: step_t;
   upd: step_t;
-  fin: step_t;
+  map_next: map_next_t;  -- next map beat to issue
+  map_out: 0..WR_MAX;    -- map bursts without a response
+  map_err: boolean;
+  valid: step_t;
   wr_err: boolean;
   pending: 0..NBLK * NCOL;
   quiesce: boolean;
@@ -86,6 +92,7 @@ var
   mem_q: array [0..WR_MAX-1] of burst_t;
   mem_n: 0..WR_MAX;
   written: array [addr_t] of 0..2;
+  map_written: array [map_beat_t] of 0..2;
 
 function col_addr(b: blk_t; c: col_t): addr_t;
 begin
@@ -111,6 +118,18 @@ end;
 function all_combined(): boolean;
 begin
   return c_blk = NBLK;
+end;
+
+-- Every data write answered OKAY, so the maps may go out
+function data_acked(): boolean;
+begin
+  return all_combined() & !open & aw_n = 0 & pending = 0 & upd = S_OK & !wr_err;
+end;
+
+-- Every map burst answered OKAY, so beat 0 may turn VALID
+function maps_acked(): boolean;
+begin
+  return data_acked() & map_next > MAP_BEATS & map_out = 0 & !map_err;
 end;
 
 function axi_idle(): boolean;
@@ -179,9 +198,13 @@ begin
       case K_UPD:
         assert upd = S_OUT "unexpected header response";
         upd := b_fail ? S_ERR : S_OK;
-      case K_FINAL:
-        assert fin = S_OUT "unexpected header response";
-        fin := b_fail ? S_ERR : S_OK;
+      case K_MAP:
+        assert map_out > 0 "unexpected map response";
+        map_out := map_out - 1;
+        if b_fail then map_err := true; end;
+      case K_VALID:
+        assert valid = S_OUT "unexpected header response";
+        valid := b_fail ? S_ERR : S_OK;
       case K_DATA:
         assert pending > 0 "unexpected data response";
         pending := pending - 1;
@@ -214,6 +237,9 @@ begin
       for k: 0..WB-2 do if k + 1 < wb_n then wb[k] := wb[k + 1]; else undefine wb[k]; end; end;
       undefine wb[WB - 1];
       wb_n := wb_n - 1;
+    elsif w_q[0].kind = K_MAP then
+      map_written[mem_q[i].addr + mem_q[i].got - base] :=
+        map_written[mem_q[i].addr + mem_q[i].got - base] + 1;
     end;
     mem_q[i].got := mem_q[i].got + 1;
     w_q[0].got := w_q[0].got + 1;
@@ -297,19 +323,34 @@ begin
   ---------------------------------------------------------------- AW grant
   grant := false;
   if !quiesce & wr_out < WR_MAX & w_n < WR_MAX then
-    if hdr = S_OK & upd = S_NONE then
+    if (hdr = S_OK | hdr = S_ERR) & upd = S_NONE then
       head.kind := K_UPD;
       head.addr := 0;
       head.len := 1;
       grant := true;
       upd := S_OUT;
-    elsif all_combined() & !open & aw_n = 0 & pending = 0 & upd = S_OK & !wr_err
-          & fin = S_NONE then
-      head.kind := K_FINAL;
+    elsif data_acked() & map_next <= MAP_BEATS then
+      -- The soft data starts 40 beats after the header, so both share the burst grid
+      head.kind := K_MAP;
+      head.addr := base + map_next;
+      len := 1;
+      for k: 1..MAXB-1 do
+        if len = k & map_next + k <= MAP_BEATS then
+          if !ends_burst(base + map_next + k - 1) then
+            len := len + 1;
+          end;
+        end;
+      end;
+      head.len := len;
+      grant := true;
+      map_next := map_next + len;
+      map_out := map_out + 1;
+    elsif maps_acked() & valid = S_NONE then
+      head.kind := K_VALID;
       head.addr := 0;
       head.len := 1;
       grant := true;
-      fin := S_OUT;
+      valid := S_OUT;
     elsif aw_n > 0 & upd = S_OK then
       head := aw_q[0];
       grant := true;
@@ -328,7 +369,7 @@ begin
   end;
 
   -- Drop the buffered bursts of a transport block whose updating header failed
-  if !grant & aw_n > 0 & (upd = S_ERR | hdr = S_ERR) then
+  if !grant & aw_n > 0 & upd = S_ERR then
     assert wb_n >= aw_q[0].len "dropped burst not buffered";
     for n: 1..MAXB do
       if n <= aw_q[0].len then
@@ -420,12 +461,22 @@ rule "end of run"
   !finished
   & ((quiesce & axi_idle())
      | (all_combined() & axi_idle() & aw_n = 0 & pending = 0
-        & (fin = S_OK | fin = S_ERR | upd = S_ERR | hdr = S_ERR | wr_err)))
+        & (valid = S_OK | valid = S_ERR | upd = S_ERR | wr_err
+           | (map_next > MAP_BEATS & map_out = 0 & map_err))))
 ==>
   if !quiesce then
+    for j: map_beat_t do
+      if upd = S_OK & !wr_err then
+        assert map_written[j] = 1 "map beat not written once";
+      else
+        assert map_written[j] = 0 "map beat written after an error";
+      end;
+    end;
+    assert (valid != S_NONE) = (upd = S_OK & !wr_err & !map_err)
+      "valid header write made or missed";
     for b: blk_t do
       for k: col_t do
-        if rx[b][k] & upd = S_OK & hdr = S_OK then
+        if rx[b][k] & upd = S_OK then
           assert written[col_addr(b, k)] = 1 "received column not written once";
         end;
         if !rx[b][k] then
@@ -456,7 +507,10 @@ startstate
   rx[1][0] := false; rx[1][1] := x11; rx[1][2] := x12;
   hdr := S_NONE;
   upd := S_NONE;
-  fin := S_NONE;
+  map_next := 1;
+  map_out := 0;
+  map_err := false;
+  valid := S_NONE;
   wr_err := false;
   pending := 0;
   quiesce := false;
@@ -490,6 +544,7 @@ startstate
   undefine mem_q;
   mem_n := 0;
   for a: addr_t do written[a] := 0; end;
+  for j: map_beat_t do map_written[j] := 0; end;
 end;
 end;
 end;
@@ -504,6 +559,17 @@ invariant "at most RD_MAX reads and WR_MAX writes"
 invariant "no data write before the updating header is acknowledged"
   forall k: 0..WR_MAX-1 do
     (k < mem_n -> (mem_q[k].kind = K_DATA -> upd = S_OK))
+  endforall;
+
+invariant "no map write before every data write is acknowledged"
+  forall k: 0..WR_MAX-1 do
+    (k < mem_n -> (mem_q[k].kind = K_MAP -> (pending = 0 & upd = S_OK & !wr_err)))
+  endforall;
+
+invariant "no valid header write before every map write is acknowledged"
+  forall k: 0..WR_MAX-1 do
+    (k < mem_n -> (mem_q[k].kind = K_VALID
+                   -> (map_next > MAP_BEATS & map_out = 0 & !map_err & !wr_err)))
   endforall;
 
 invariant "every granted burst is buffered"
