@@ -93,8 +93,8 @@ ci:
 	$(MAKE) --no-print-directory elab
 	$(MAKE) --no-print-directory formal
 	$(MAKE) --no-print-directory mutants
-	$(MAKE) --no-print-directory test
 	$(MAKE) --no-print-directory coverage
+	$(MAKE) --no-print-directory test
 
 # Formal proofs; an undecided proof fails
 .PHONY: formal

@@ -474,6 +474,7 @@ module ym_front_tb;
 
   // Other units drain for a random time after the quiesce
   int idle_wait = 0;
+  int min_drain = 1;
   bit drained = 1'b0;
   always @(posedge clk) begin
     if (!srst_quiesce) drained = 1'b0;
@@ -481,7 +482,7 @@ module ym_front_tb;
       axi_idle <= 1'b1;
     end else if (srst_quiesce && !drained) begin
       drained = 1'b1;
-      idle_wait = $urandom_range(200, 1);
+      idle_wait = $urandom_range(200 + min_drain, min_drain);
       axi_idle <= 1'b0;
     end else if (idle_wait > 1) begin
       idle_wait--;
@@ -690,7 +691,9 @@ module ym_front_tb;
     axil_write(REG_IRQ_ENABLE, 32'h0);
     tag_drop_count = 0;
 
-    // Soft reset while idle: writes held off, reads served, bit clears itself
+    // Soft reset while idle: writes held off, reads served, bit clears itself.
+    // Keep the other units busy long enough for the reads below.
+    min_drain = 150;
     axil_write(REG_CONTROL, 32'h2);
     expect_reg(REG_CONTROL, 32'h2, "soft reset in progress");
     expect_reg(REG_STATUS, 32'h2, "status during soft reset");
@@ -716,6 +719,7 @@ module ym_front_tb;
     s_bready <= 1'b1;
     do @(posedge clk); while (!s_bvalid);
     s_bready <= 1'b0;
+    min_drain = 1;
     expect_reg(REG_CONTROL, 32'h0, "soft reset bit clears itself");
     expect_reg(REG_IRQ_ENABLE, 32'h3, "write held over the soft reset");
     axil_write(REG_IRQ_ENABLE, 32'h0);
