@@ -87,8 +87,8 @@ Port                       Dir    Width  Description
 ``i_s_axil_wvalid``        in     1      Write data valid.
 ``o_s_axil_wready``        out    1      Write data ready.
 ``i_s_axil_wdata``         in     32     Write data.
-``i_s_axil_wstrb``         in     4      Write strobes. Ignored, every write is a
-                                         full 32-bit write.
+``i_s_axil_wstrb``         in     4      Write strobes. Only the strobed bytes
+                                         are written (see Registers).
 ``o_s_axil_bvalid``        out    1      Write response valid.
 ``i_s_axil_bready``        in     1      Write response ready.
 ``o_s_axil_bresp``         out    2      Always OKAY.
@@ -185,17 +185,20 @@ the pipeline is stalled or quiesced.
 
 The HARQ master keeps at most 8 read bursts and 8 write bursts outstanding,
 and issues a read only when its read data buffer has room for the whole
-burst. On the host master, output writes (ID 1) and completion writes
-(ID 2) are arbitrated a whole burst at a time, and responses are matched by
-ID. The memory may return responses of different IDs in any order. Responses
-of one ID return in request order, as AXI4 requires.
+burst. On the host master at most 8 output write bursts are outstanding.
+Output writes (ID 1) and completion writes (ID 2) are arbitrated a whole
+burst at a time, and responses are matched by ID. The memory may return
+responses of different IDs in any order. Responses of one ID return in
+request order, as AXI4 requires.
 
 Registers
 ---------
 
 The register file is at byte offsets 0x000 to 0xFFF of the AXI4-Lite slave.
-Reads of unlisted offsets return 0, and writes to them or to read-only
-registers are ignored. Every response is OKAY.
+Every register is 32 bits wide. Address bits 1:0 are ignored, so any byte
+offset within a register selects the whole register. Reads of unlisted
+offsets return 0, and writes to them or to read-only registers are ignored.
+Every response is OKAY.
 
 =========  ===================  ======  ============  =============================
 Offset     Name                 Access  Reset         Description
@@ -210,14 +213,14 @@ Offset     Name                 Access  Reset         Description
                                                       31:6 (bits 5:0 read 0).
 0x024      ``DESC_BASE_HI``     RW      0             Descriptor ring base, bits
                                                       63:32.
-0x028      ``DESC_SIZE``        RW      0             Descriptor ring entries.
+0x028      ``DESC_SIZE``        RW      1             Descriptor ring entries.
 0x02C      ``DESC_PROD``        RW      0             Descriptor producer index.
 0x030      ``DESC_CONS``        RO      0             Descriptor fetch index.
 0x040      ``CMPL_BASE_LO``     RW      0             Completion ring base, bits
                                                       31:8 (bits 7:0 read 0).
 0x044      ``CMPL_BASE_HI``     RW      0             Completion ring base, bits
                                                       63:32.
-0x048      ``CMPL_SIZE``        RW      0             Completion ring entries.
+0x048      ``CMPL_SIZE``        RW      1             Completion ring entries.
 0x04C      ``CMPL_PROD``        RO      0             Completion producer index.
 0x050      ``CMPL_CONS``        RW      0             Completion consumer index.
 0x060      ``IRQ_STATUS``       W1C     0             Interrupt causes.
@@ -227,17 +230,21 @@ Offset     Name                 Access  Reset         Description
 0x074      ``ERR_DESC``         WC      0             Completions with desc_err.
 0x078      ``ERR_LENGTH``       WC      0             Completions with len_err.
 0x07C      ``ERR_HARQ``         WC      0             Completions with harq_err.
-0x080      ``ERR_WRITE``        WC      0             Error responses to host
-                                                      writes.
+0x080      ``ERR_WRITE``        WC      0             Host write errors.
 0x090      ``PERF_BLOCKS``      WC      0             Code blocks decoded.
 0x094      ``PERF_ITERS``       WC      0             Iterations run.
 0x098      ``PERF_BUSY``        WC      0             Cycles with ``STATUS.BUSY``.
 =========  ===================  ======  ============  =============================
 
-RO registers ignore writes. W1C bits are cleared by writing 1 and keep
-their value for a written 0. A WC register is cleared to 0 by any write,
-whatever the data. Every counter is 32 bits wide and wraps from
-0xFFFFFFFF to 0. Unlisted bits read 0 and ignore writes.
+RO registers ignore writes. A write with some strobes low changes only the
+bytes whose strobe is set. The register takes the written bytes merged with
+its old bytes, and the range checks of ``DESC_SIZE``, ``CMPL_SIZE``,
+``DESC_PROD`` and ``CMPL_CONS`` apply to that merged value. A W1C or W1S
+bit therefore acts only when the strobe of its byte is set. W1C bits are
+cleared by writing 1 and keep their value for a written 0. A WC register
+is cleared to 0 by any write, whatever the data and the strobes. Every
+counter is 32 bits wide and wraps from 0xFFFFFFFF to 0. Unlisted bits read
+0 and ignore writes.
 
 Register fields
 ~~~~~~~~~~~~~~~
@@ -253,8 +260,11 @@ Register           Bits     Field               Access  Description
                                                         reset. Reads 1 until it
                                                         has ended, then clears
                                                         itself.
-``STATUS``         0        ``BUSY``            RO      A descriptor read is
-                                                        outstanding, a fetched
+``STATUS``         0        ``BUSY``            RO      Descriptors wait in the
+                                                        ring while ``ENABLE`` is
+                                                        set and the ring is not
+                                                        halted, a descriptor read
+                                                        is outstanding, a fetched
                                                         descriptor has no posted
                                                         completion yet, or a burst
                                                         is outstanding on either
@@ -267,10 +277,11 @@ Register           Bits     Field               Access  Description
                                                         soft reset.
 ``STATUS``         3        ``CMPL_WRITE_ERR``  RO      A completion write had an
                                                         error response. Sticky,
-                                                        cleared by a soft reset.
+                                                        cleared by a soft or hard
+                                                        reset.
 ``DESC_SIZE``      16:0     ``SIZE``            RW      Entries, 1 to 65536. A
-                                                        value of 0 or above 65536
-                                                        leaves the ring unused.
+                                                        write of 0 or of a value
+                                                        above 65536 is ignored.
 ``CMPL_SIZE``      16:0     ``SIZE``            RW      As ``DESC_SIZE``.
 ``DESC_PROD``      15:0     ``INDEX``           RW      Next entry software will
                                                         fill.
@@ -298,7 +309,9 @@ read-only low bits enforce.
 
 ``o_irq`` is the OR of the bits of ``IRQ_STATUS AND IRQ_ENABLE``, taken
 from the register outputs, so it rises in the cycle after the event that
-sets a cause and falls in the cycle after the write that clears it.
+sets a cause and falls in the cycle after the write that clears the cause
+or its enable. Because a soft reset keeps ``IRQ_STATUS``, ``o_irq`` stays
+high through a soft reset while an enabled cause is pending.
 
 Counter events
 ~~~~~~~~~~~~~~
@@ -306,17 +319,22 @@ Counter events
 ==================  =====================================================================
 Counter             Increments by one
 ==================  =====================================================================
-``ERR_TAG``         when a packet starts to be dropped for a tag mismatch
+``ERR_TAG``         when the first beat of a packet is dropped for a tag mismatch
 ``ERR_DESC``        when ``CMPL_PROD`` advances past a completion with desc_err
 ``ERR_LENGTH``      when ``CMPL_PROD`` advances past a completion with len_err
 ``ERR_HARQ``        when ``CMPL_PROD`` advances past a completion with harq_err
-``ERR_WRITE``       for every non-OKAY write response on the host master (output and
-                    completion writes)
+``ERR_WRITE``       when ``CMPL_PROD`` advances past a completion with out_err or past
+                    one whose own write had an error response, by two when both hold
 ``PERF_BLOCKS``     when the per-block status of a code block reaches the completion
                     logic
-``PERF_ITERS``      by that block's iteration count instead of one, at the same time
+``PERF_ITERS``      as each iteration or pre-iteration of a code block ends
 ``PERF_BUSY``       in every cycle with ``STATUS.BUSY`` set
 ==================  =====================================================================
+
+``ERR_WRITE`` counts a transport block once however many of its output
+bursts failed, and counts the completion write separately. A descriptor
+read error (a ring halt) counts in no counter. Concurrent requests gives
+the outcome of a counter write in the cycle of an event.
 
 Rings
 -----
@@ -326,10 +344,10 @@ no soft reset is in progress, the ring is not halted and ``DESC_CONS``
 differs from ``DESC_PROD``, the block reads entry ``DESC_CONS`` with a
 single-beat read. Several reads may be outstanding, and they are issued in
 ring order. ``DESC_CONS`` advances, wrapping from size - 1 to 0, when the
-entry's read data has arrived with an OKAY response. Entries from
-``DESC_CONS`` up to ``DESC_PROD`` belong to the block, and you must not
-rewrite one before ``DESC_CONS`` has passed it. You only ever advance
-``DESC_PROD``. A ring of size n holds at most n - 1 pending descriptors.
+entry's read data has arrived with an OKAY response. An error response
+halts the ring instead (see Errors). Entries from ``DESC_CONS`` up to
+``DESC_PROD`` belong to the block, and you must not rewrite one before
+``DESC_CONS`` has passed it. You only ever advance ``DESC_PROD``. A ring of size n holds at most n - 1 pending descriptors.
 
 Completion ``i`` is at ``CMPL_BASE + 256 i`` and is written as one 4-beat
 burst with every strobe set. The completion ring is full when
@@ -385,8 +403,8 @@ A descriptor is illegal when any of these holds:
 * ``tbs`` is 0 or not a multiple of 8;
 * no lifting size gives Kb Zc >= K', or Zc exceeds ``Z_MAX``;
 * BG2 with K' above 3840, B' not a multiple of C, or C above 152;
-* ``g`` is 0 or not a multiple of ``qm`` ``nl``, or G' is below C (a block
-  would get E = 0);
+* ``g`` is 0 or not a multiple of ``qm`` ``nl``, or G' = g / (``qm``
+  ``nl``) is below C (a block would get E = 0);
 * E above 2^24 - 1;
 * ``max_iter`` is 0 or ``pre_iter`` is 3;
 * ``out_addr`` not 64-byte aligned, or ``harq_en`` with ``harq_addr`` not
@@ -396,9 +414,10 @@ A descriptor is illegal when any of these holds:
 * ``lbrm`` set with ``tbs_lbrm`` = 0.
 
 An illegal descriptor is not decoded and causes no HARQ or output traffic.
-Its packet is taken from the stream as usual (its tag must match) and
-dropped up to TLAST whatever its length, and its completion reports
-desc_err alone.
+Every value derived from it (C, K', Zc, E, k0, Ncb and the rest) is 0. Its
+packet is taken from the stream as usual (its tag must match) and dropped
+up to TLAST whatever its length, without len_err, and its completion
+reports desc_err alone (see Completion entry).
 
 Transport-block derivation
 --------------------------
@@ -439,7 +458,7 @@ Stored HARQ value          8-bit two's complement,  -127 to 127, or companded
                            or 5-bit code            levels -40 to 40
 Channel LLR ch             6-bit two's complement   -31 to 31
 APP, v2c                   8-bit two's complement   -127 to 127
-c2v magnitude              6-bit unsigned           0 to 31
+c2v magnitude              5-bit unsigned           0 to 31
 c2v                        sign and magnitude       -31 to 31
 ``ms_offset``              4-bit unsigned           0 to 15
 Iteration count            7-bit unsigned           0 to 65
@@ -455,8 +474,18 @@ LLR stream
 LLR n of a packet is in beat floor(n / 64), bits [8 l + 7 : 8 l] with
 l = n mod 64. A packet belongs to the oldest descriptor that has not yet
 received its packet (the head descriptor), and its tag is TUSER of its
-first beat. TUSER of later beats is ignored. The packet should hold
-ceil(G / 64) beats. LLRs past G in its last beat are ignored.
+first beat. TUSER of later beats is ignored. A packet of exact length holds
+ceil(G / 64) beats with TLAST on the last one. LLRs past G in its last beat
+are ignored, so the length is judged in beats only.
+
+The first beat of a packet waits (TREADY low) at least until a head
+descriptor is present, because its tag is compared with that descriptor's
+tag. The beats of the intake's own packet, whose tag matches a legal head
+descriptor, are then taken as fast as the pipeline accepts LLRs. Every
+beat that will be dropped is accepted without waiting for a descriptor or
+for the pipeline. These are the beats after the first of a packet with a
+wrong tag or of an illegal descriptor's packet, the beats of a long packet
+after its ceil(G / 64)th, and the rest of a packet cut by a soft reset.
 
 .. list-table::
    :header-rows: 1
@@ -475,7 +504,7 @@ ceil(G / 64) beats. LLRs past G in its last beat are ignored.
    * - More than ceil(G / 64) beats
      - The beats after the ceil(G / 64)th are dropped up to TLAST, and the completion reports len_err.
    * - Head descriptor is illegal
-     - The packet (matching tag) is dropped up to TLAST, without len_err.
+     - The packet (matching tag) is consumed up to TLAST and dropped, without len_err whatever its length.
 
 A packet dropped for a wrong tag is lost. If it belonged to a later
 descriptor, that descriptor waits until a packet with its tag arrives, and
@@ -497,9 +526,10 @@ Rate recovery
 
 The positions visited by rate recovery are the sequence k0, k0 + 1, up to
 Ncb - 1, then 0, 1 and onwards, repeated cyclically, with every filler
-position removed. Index e maps to element e (counting from 0) of that
-sequence. Each LLR is added to the soft buffer as
-soft[p] = sat127(soft[p] + y), in the segment order above. This order
+position removed. When k0 falls inside the filler range, the sequence
+therefore starts at the next non-filler position. Index e maps to element
+e (counting from 0) of that sequence. Each LLR is added to the soft
+buffer as soft[p] = sat127(soft[p] + y), in the segment order above. This order
 decides the result when E exceeds Ncb minus the filler count and a position
 is written more than once. Positions never written hold 0.
 
@@ -530,7 +560,7 @@ must not overlap.
 Bytes           Content
 ==============  =============================================================
 0               {3'b0, compand, bg2, ndi, state[1:0]}. State 0 EMPTY, 1 VALID,
-                2 UPDATING, 3 counts as EMPTY.
+                2 UPDATING, 3 counts as EMPTY. Bits 7:5 are written as 0.
 1               C
 2-3             Zc, little-endian
 4-6             A, little-endian
@@ -540,6 +570,9 @@ Bytes           Content
 2496-2559       0 (header padding)
 2560            Soft data
 ==============  =============================================================
+
+The map slots of blocks C and above in the last map beat are written as
+0. They are not part of the buffer state, and you must not rely on them.
 
 Column c of block r starts at byte 2560 + r S + 64 c W, where W is the
 number of 64-byte beats per column and S the bytes per block:
@@ -585,17 +618,23 @@ any of these holds:
 * ``harq_flush`` is set;
 * the stored bg2, Zc, C, A or compand differs from the descriptor's
   derived value;
-* the header read had an error response.
+* bits 7:5 of header byte 0 are not all 0;
+* the header read had an error response on any beat.
+
+``lbrm`` and ``tbs_lbrm`` are not stored or compared, so a change of Ncb
+between transmissions does not flush. Keep them the same for every
+transmission of a transport block, or set ``harq_flush``.
 
 Otherwise each block uses its stored map. After a flush every stored map
-counts as 0. The combined value of position p is
-sat127(stored + new), where stored is the decoded stored value (0 for a
-column not in the stored map) and new is the soft value (0 for a column not
-received now). Columns received now are written back, in 8-bit storage as
-the combined value and in companded storage as its code. Columns valid only
-in the stored map are read but not written. The new stored map is the
-stored map OR the received map. The decoder always gets the combined value
-before companding.
+counts as 0. The combined value of position p is sat127(stored + new),
+where stored is the decoded stored value (0 for a column not in the stored
+map) and new is the soft value (0 for a column not received now, and 0 at
+the positions at or above Ncb of the column that holds position Ncb - 1).
+Columns received now are written back, in 8-bit storage as the combined
+value and in companded storage as its code. Columns valid only in the
+stored map are read but not written. The new stored map is the stored map
+OR the received map. The decoder always gets the combined value before
+companding.
 
 HARQ transactions
 ~~~~~~~~~~~~~~~~~
@@ -628,16 +667,20 @@ address order. Every HARQ write has every strobe set. Because beat 0 turns
 VALID only after the maps and the data it describes have been written,
 a HARQ buffer never reads VALID over an incomplete update.
 
+An error response on a write stops the writes of the later steps, never
+the other writes of its own step. An error response on a read changes the
+data read, as the table shows, but stops no write.
+
 .. list-table::
    :header-rows: 1
    :widths: 40 60
 
    * - Event
      - Outcome
-   * - Error response on the header read
-     - The header counts as EMPTY (flush), and the completion reports harq_err.
+   * - Error response on any beat of the header read
+     - The header counts as EMPTY (flush), and the completion reports harq_err. Steps 2 to 6 follow as usual, so write 6 makes the buffer VALID with the new maps.
    * - Error response on any beat of a stored-data read burst
-     - The stored data of every beat of that burst counts as 0, and the completion reports harq_err.
+     - The stored data of every beat of that burst counts as 0, and the completion reports harq_err. Steps 4 to 6 follow as usual, so write 6 makes the buffer VALID with the new maps.
    * - Error response on write 2 (UPDATING)
      - Steps 4 to 6 are skipped, so the buffer keeps its earlier contents. Decoding continues with the combined values, and the completion reports harq_err.
    * - Error response on a write of step 4 or 5
@@ -660,7 +703,8 @@ Channel values
 
 The decoder sees ch = sat31(combined) at every received or stored position,
 +31 at filler positions and 0 at positions of columns in neither map and at
-punctured base-graph columns 0 and 1.
+punctured base-graph columns 0 and 1. Fillers are +31 only here. In the
+soft buffer, the combined values and the HARQ buffer they are 0.
 
 Decoder
 -------
@@ -676,10 +720,12 @@ Layer order
 ~~~~~~~~~~~
 
 An iteration processes the four core rows first and then the active
-extension rows, in the order of the table below. Row 1 comes first in both
-graphs because it touches column 0 but not column 1, so no core row meets
-both punctured columns before one of them has been updated. The extension
-order minimizes read-after-write stalls and was checked against the
+extension rows, in the order of the table below. The first core row holds
+only one of the two punctured columns (column 0 in row 1 of BG1, column 1
+in row 3 of BG2), so no core row meets both punctured columns before one of
+them has been updated. Row 4 is the first extension row in both graphs, so
+the high-rate case (the core rows and row 4) keeps one fixed order. The rest
+of the order minimizes read-after-write stalls and was checked against the
 cycle-accurate schedule model before it was frozen.
 
 .. list-table::
@@ -691,10 +737,10 @@ cycle-accurate schedule model before it was frozen.
      - Extension rows
    * - BG1
      - 1, 2, 0, 3
-     - 4, 8, 19, 35, 40, 33, 42, 39, 38, 16, 34, 21, 7, 6, 10, 14, 12, 17, 23, 24, 29, 44, 37, 36, 27, 32, 31, 22, 41, 30, 43, 28, 25, 20, 18, 26, 11, 9, 5, 15, 13, 45
+     - 4, 8, 19, 6, 5, 9, 10, 14, 16, 22, 23, 42, 35, 40, 39, 38, 37, 26, 31, 17, 45, 12, 13, 29, 44, 27, 36, 33, 30, 25, 28, 41, 32, 43, 24, 18, 20, 7, 21, 34, 11, 15
    * - BG2
-     - 1, 0, 2, 3
-     - 4, 6, 31, 15, 28, 34, 38, 36, 17, 21, 16, 25, 9, 23, 26, 13, 33, 8, 7, 27, 5, 40, 10, 12, 11, 41, 39, 22, 32, 14, 30, 19, 20, 18, 24, 37, 35, 29
+     - 3, 1, 0, 2
+     - 4, 26, 15, 28, 27, 7, 29, 16, 25, 24, 23, 20, 11, 17, 13, 33, 14, 30, 19, 6, 22, 5, 40, 10, 21, 35, 36, 31, 32, 12, 18, 38, 34, 9, 39, 41, 8, 37
 
 The table is the constant ``LAYER_ROW`` of ``rtl/ym_bg_pkg.sv``, which the
 generator in ``rtl/gen`` writes, and the reference model takes the same
@@ -728,8 +774,10 @@ Per row and lane, in the rotated frame in which row lane l sees column lane
   (v2c < 0) is 1.
 * APP_new = sat127(v2c + c2v_new) for a kernel column. The extension
   column is not stored.
-* The hard decision is 1 when the value is negative: APP_new < 0 for a
-  kernel column and ch + c2v_new < 0 for the extension column.
+* The hard decision is 1 when the value is negative and 0 otherwise, so a
+  value of 0 decodes to bit 0. The value is APP_new for a kernel column and
+  ch + c2v_new for the extension column, a sum taken without saturation
+  (-62 to 62).
 
 Termination
 ~~~~~~~~~~~
@@ -752,10 +800,10 @@ run. The result is the hard decisions at the end of the last iteration run.
 
 Pre-iterations. When ``early_term``, kernel_final and ``pre_iter`` > 0 all
 hold, up to ``pre_iter`` pre-iterations run first. A pre-iteration processes
-the four core rows in their order, and its verdict covers those rows. A
-passing pre-iteration ends the block. Otherwise the full iterations follow
-with the state the pre-iterations left. Without ``early_term`` no
-pre-iteration runs.
+the four core rows in the order they have in a full iteration, and its
+verdict covers those rows. A passing pre-iteration ends the block.
+Otherwise the full iterations follow with the state the pre-iterations
+left. Without ``early_term`` no pre-iteration runs.
 
 Iteration count. The per-block status reports the iterations run,
 pre-iterations included, and crc_ok, the CRC check of the result. A block
@@ -797,8 +845,9 @@ Byte         Bits    Content
 64 + r       6:0     Iteration count of block r, for r < C
 ===========  ======  ==============================================================
 
-Every other byte is 0, including bits 7:6 of byte 2. A completion with
-desc_err has only the tag, bit 0 of byte 2 and the cookie set.
+Every other byte is 0, including bits 7:6 of byte 2 and the bytes 64 + r
+of blocks r >= C. A completion with desc_err has only the tag, bit 0 of
+byte 2 and the cookie set, so its C and iteration sum are 0.
 
 Errors
 ------
@@ -814,20 +863,22 @@ Packet tag differs from the head descriptor's  The packet is dropped up to TLAST
                                                ``IRQ_STATUS.TAG_DROP``.
 Packet shorter than ceil(G / 64) beats         Missing LLRs count as zero, len_err.
 Packet longer than ceil(G / 64) beats          Extra beats dropped to TLAST, len_err.
-Error response on a descriptor read            That entry is not consumed, the ring
-                                               halts (``STATUS.RING_HALTED``,
+Error response on a descriptor read            That entry is not consumed, so
+                                               ``DESC_CONS`` stays on it, and the
+                                               ring halts (``STATUS.RING_HALTED``,
                                                ``IRQ_STATUS.RING_HALT``). Descriptors
                                                read before it proceed. Only a soft
                                                reset restarts the ring.
 Error response on a HARQ read or write         As in HARQ transactions, harq_err.
 Error response on an output write              The completion reports out_err, and
-                                               ``ERR_WRITE`` counts it.
+                                               ``ERR_WRITE`` counts the completion.
 Error response on a completion write           ``CMPL_PROD`` still advances and
-                                               ``IRQ_STATUS.CMPL`` is set. The
+                                               ``IRQ_STATUS.CMPL`` is set.
+                                               ``STATUS.CMPL_WRITE_ERR`` and
+                                               ``IRQ_STATUS.CMPL_WRITE_ERR`` are
+                                               set in the same cycle, and
+                                               ``ERR_WRITE`` counts it. The
                                                entry's content is unknown.
-                                               ``STATUS.CMPL_WRITE_ERR``,
-                                               ``IRQ_STATUS.CMPL_WRITE_ERR`` and
-                                               ``ERR_WRITE`` report it.
 Block CRC fails after the last iteration       The decoded bits are written, and the
                                                per-block status has crc_ok 0.
 =============================================  ======================================
@@ -842,12 +893,16 @@ Hard reset
 ~~~~~~~~~~
 
 ``i_rst_n`` low returns every register and all control state of the block
-to its reset value. While it is low, every valid and ready output and ``o_irq``
-are low, so no port accepts a transfer. Transactions in flight are
-abandoned, so you must reset the interconnect, the memories' AXI slaves and
-the LLR source together with the block. A response that arrives after the
+to its reset value at the next clock edge, because the reset is
+synchronous. From the second cycle of ``i_rst_n`` low on, every valid and
+ready output and ``o_irq`` are low, so no port accepts a transfer. The first
+cycle with ``i_rst_n`` low still shows the state before the reset, and a
+transfer completed in that cycle is abandoned. Transactions in flight are
+abandoned as well, so you must reset the interconnect, the memories' AXI
+slaves and the LLR source together with the block. A response that arrives after the
 reset for a request made before it is a protocol error. A request presented
-in the first cycle after ``i_rst_n`` rises is served like any later one.
+in the first cycle after ``i_rst_n`` rises is served like any later one,
+although its ready may rise a cycle later.
 
 Soft reset
 ~~~~~~~~~~
@@ -866,8 +921,8 @@ responses as usual.
 
 When no burst is outstanding, the clear takes one cycle. It returns the data
 path, every FIFO, the HARQ busy state, ``DESC_PROD``, ``DESC_CONS``,
-``CMPL_PROD``, ``CMPL_CONS``, ``STATUS.RING_HALTED`` and
-``STATUS.CMPL_WRITE_ERR`` to their reset values and clears
+``CMPL_PROD``, ``CMPL_CONS``, ``STATUS.RING_HALTED`` (which ends a ring
+halt) and ``STATUS.CMPL_WRITE_ERR`` to their reset values and clears
 ``CONTROL.SOFT_RESET``. The stream intake's in-packet flag survives, so a
 packet cut by the soft reset is dropped up to its TLAST afterwards, without
 waiting for a descriptor and without counting in ``ERR_TAG``. The soft reset
@@ -875,8 +930,13 @@ keeps ``CONTROL.ENABLE``, the ring bases and sizes, ``IRQ_ENABLE``,
 ``IRQ_STATUS`` and every counter.
 
 Jobs in flight at a soft reset get no completion and no further output or
-HARQ writes. A HARQ buffer whose write-back was cut keeps the state
-UPDATING, so its next use flushes rather than counting a transmission twice.
+HARQ writes. A HARQ buffer whose write-back was cut between write 2 and
+write 6 keeps the state UPDATING, so its next use flushes. A job whose
+write 6 was already issued leaves its buffer VALID with its transmission
+combined in, although the job gets no completion. After a soft reset you
+must therefore resend every job that got no completion with ``harq_flush``
+set, so that no transmission is counted twice.
+
 Because every issued write burst already holds its data, the quiesce phase
 ends within the response latency of the memories and never waits on the
 pipeline. After the soft reset both rings are empty at index 0, and you
@@ -896,7 +956,7 @@ Concurrent requests
    * - W1C write of ``IRQ_STATUS`` in the cycle hardware sets the same bit
      - The set wins and the bit stays 1.
    * - Write of a counter in the cycle it increments
-     - The counter becomes the increment (1, or the iteration count for ``PERF_ITERS``).
+     - The clear applies and the event still counts, so the counter holds the events of that cycle (1, or 2 for ``ERR_WRITE`` when a completion with out_err also had a completion write error).
    * - AXI4-Lite read and write accepted in the same cycle, same or different address
      - Both are served. The read returns the value before the write.
    * - Read of a register in the cycle hardware updates it

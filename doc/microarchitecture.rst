@@ -72,6 +72,26 @@ in that cycle, except the stream intake's in-packet flag. A unit that issues
 write addresses holds the whole burst's data before it issues the address,
 so a quiesced pipeline can never stall a burst that has started.
 
+In the clear cycle ym_dec accepts no block on ``dec_blk`` and offers
+nothing on ``dec_res`` and ``dec_col``, so no transfer on these channels
+straddles the clear.
+
+Decoder
+-------
+
+ym_dec contains ym_sched, ym_app, ym_cnu, ym_term and the ym_shift
+instances of the read and write paths. ym_shift takes ``i_zc``,
+``i_shift`` and ``i_up_shift`` and returns the rotated lanes two cycles
+after ``i_valid``. ``i_up_shift`` must equal zc - shift, and the caller
+supplies it from a register of its own, because a subtraction in front of
+the wide first-stage select was the tightest path of the core. An
+assertion in ym_shift checks the relation for every valid input.
+
+The c2v record store of ym_cnu keeps, per row and lane, min1 and min2 as
+5-bit magnitudes after scaling (0 to 31, the c2v limit) and the 5-bit
+slot of idx, 15 bits a lane. The signs are kept in a store of their own,
+one bit a lane.
+
 Host write port
 ---------------
 

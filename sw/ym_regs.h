@@ -21,6 +21,8 @@
 #define YM_REG_CMPL_CONS        0x050u
 #define YM_REG_IRQ_STATUS       0x060u
 #define YM_REG_IRQ_ENABLE       0x064u
+
+/* Counters, 32 bits, cleared by any write */
 #define YM_REG_ERR_TAG          0x070u
 #define YM_REG_ERR_DESC         0x074u
 #define YM_REG_ERR_LENGTH       0x078u
@@ -57,8 +59,16 @@
 #define YM_DESC_BASE_LO_MASK         0xFFFFFFC0u
 #define YM_CMPL_BASE_LO_MASK         0xFFFFFF00u
 #define YM_RING_SIZE_MASK            0x0001FFFFu
+#define YM_RING_SIZE_MIN             1u
 #define YM_RING_SIZE_MAX             65536u
+#define YM_RING_SIZE_RESET           1u
 #define YM_RING_INDEX_MASK           0x0000FFFFu
+
+/*
+ * A size write outside YM_RING_SIZE_MIN to YM_RING_SIZE_MAX, and a DESC_PROD
+ * or CMPL_CONS write not below the ring size, is ignored. Partial writes
+ * merge the strobed bytes into the old value before these checks.
+ */
 
 /* Interrupt causes, same bits in IRQ_STATUS and IRQ_ENABLE */
 #define YM_IRQ_CMPL                  (1u << 0)
@@ -146,6 +156,7 @@
 #define YM_HARQ_HDR_NDI              (1u << 2)
 #define YM_HARQ_HDR_BG2              (1u << 3)
 #define YM_HARQ_HDR_COMPAND          (1u << 4)
+#define YM_HARQ_HDR_RESERVED_MASK    0xE0u  /* nonzero forces a flush */
 
 /* HARQ soft data geometry */
 #define YM_HARQ_BEAT_BYTES           64u
