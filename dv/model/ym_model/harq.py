@@ -40,10 +40,12 @@ class Header:
     C: int = 0
     zc: int = 0
     A: int = 0
+    reserved: int = 0
 
     def pack(self):
         raw = np.zeros(64, dtype=np.uint8)
-        raw[0] = (self.state & 3) | (self.ndi & 1) << 2 | (self.bg2 & 1) << 3 | (self.compand & 1) << 4
+        raw[0] = ((self.state & 3) | (self.ndi & 1) << 2 | (self.bg2 & 1) << 3 | (self.compand & 1) << 4
+                  | (self.reserved & 7) << 5)
         raw[1] = self.C & 0xFF
         raw[2:4] = np.frombuffer((self.zc & 0xFFFF).to_bytes(2, "little"), dtype=np.uint8)
         raw[4:7] = np.frombuffer((self.A & 0xFFFFFF).to_bytes(3, "little"), dtype=np.uint8)
@@ -53,7 +55,7 @@ class Header:
     def unpack(cls, raw):
         raw = bytes(raw)
         return cls(state=raw[0] & 3, ndi=(raw[0] >> 2) & 1, bg2=(raw[0] >> 3) & 1,
-                   compand=(raw[0] >> 4) & 1, C=raw[1],
+                   compand=(raw[0] >> 4) & 1, reserved=raw[0] >> 5, C=raw[1],
                    zc=int.from_bytes(raw[2:4], "little"), A=int.from_bytes(raw[4:7], "little"))
 
 
@@ -102,7 +104,7 @@ def read_map(mem, base, r):
 
 def flush_decision(header, desc, p):
     """True when the stored buffer counts as empty for this transport block."""
-    return (header.state != VALID or header.ndi != desc.ndi or desc.harq_flush
+    return (header.state != VALID or header.reserved or header.ndi != desc.ndi or desc.harq_flush
             or header.bg2 != desc.bg2 or header.zc != p.zc or header.C != p.C
             or header.A != p.A or header.compand != desc.compand)
 

@@ -99,8 +99,7 @@ simulation and equivalence tools are in `tools/` (see `tools/README.rst`).
   power of two with a wider index. They do not fail it.
 - The intake unit testbench (`dv/unit/ym_ingress`) does not build in
   Verilator because it scans into fields of packed structs.
-- `ERR_WRITE` counts output write errors once per transport block rather
-  than once per failed response, and `PERF_ITERS` counts at the end of each
-  iteration rather than when a block's status arrives.
-- The Murphi message model still treats the final header update as one
-  step, while the design writes the maps and then the VALID header.
+- No test writes a HARQ header whose reserved state bits are set, so that
+  flush rule is checked by the model alone.
+- The testbench has no covergroups or cover properties yet, so the cover
+  points of the test plan are not measured.
