@@ -70,8 +70,8 @@ test name is a result of ``make test`` unless another target is named.
      - Each layer's old record and signs are held in flops from its read
        phase to its write phase, and the sign store is 1R1W per issue slot,
        banked by slot.
-     - ``top-throughput`` with the cycle count (make test), PERF lines of ``unit-ym_dec``
-     - single issue only; dual issue is not built
+     - ``top-throughput`` with the cycle count (make test), PERF lines of ``unit-ym_dec`` and ``unit-ym_dec_dual``
+     - yes, passes
    * - DR-6
      - Row 4 sends its extension column a c2v of +20 after a v2c of +10. In
        the second iteration the v2c was computed as 10 - 20 = -10, which

@@ -102,10 +102,35 @@ Dual issue
 
 The package function ``dual_pairs(bg2)`` returns a bit per layer position
 that is set when the extension layer at that position and the next one share
-no column. Pairs are taken greedily along the layer order, and a position
-belongs to at most one pair. ``rows_disjoint`` and ``disjoint_rows`` give the
-same test for any two rows. All three are constant functions evaluated at
-elaboration.
+no column, with pairs taken greedily along the layer order for the case of
+every row active. ``rows_disjoint`` and ``disjoint_rows`` give the same test
+for any two rows. All three are constant functions evaluated at elaboration.
+
+With ``DUAL_ISSUE`` = 1, ym_sched builds the test of ``disjoint_rows`` from
+one column map per row of ``ROW_COL`` at elaboration, because evaluating the
+function for every pair of rows made lint run for many minutes. At each layer
+boundary it pairs the next two active extension rows when they share no
+column, so inactive rows are dropped before pairing, and core rows and
+pre-iterations never pair. An assertion checks every issued pair with
+``rows_disjoint``.
+
+The second row of a pair issues one cycle behind the first, on a second issue
+slot with its own hazard check, read stage, shift network, v2c stage and
+accumulators. The lag keeps the two rows from starting, ending or reading
+their extension columns in the same cycle, so the channel buffer's single
+extension port, the record store and the layer queue stay single. When the
+first row has exactly one circulant more than the second, the two are
+swapped so that they do not end in the same cycle, and a pair takes
+max(deg A, deg B + 1) cycles. The sign store is banked by write lane and by
+issue slot (four 1R1W banks), and four layer slots are in flight instead of
+three. Because paired rows share no column, results equal those of the
+sequential layer order.
+
+With every BG1 row active the decoder takes 309 cycles per iteration with
+dual issue and 334 with single issue (``unit-ym_dec_dual`` and
+``unit-ym_dec``). The layer order was searched for single issue, and stalls
+rise from about 18 to about 52 cycles per iteration under dual issue, so a
+search that models the second slot should gain more.
 
 Package tables
 --------------

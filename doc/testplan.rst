@@ -318,10 +318,11 @@ and the register values that the model lists at its end.
      - The throughput condition end to end against the model, with the
        cycles per block measured (see Performance runs).
      - passes
-   * - Dual-issue equivalence
-     - The same jobs in the default build and in a ``DUAL_ISSUE`` = 0 build
-       give identical outputs.
-     - not built
+   * - ``unit-ym_dec_dual``
+     - The decoder blocks of ``unit-ym_dec`` in a ``DUAL_ISSUE`` = 1 build,
+       bit-exact against the same reference, with at least one pair issued.
+       Every top-level case runs in the default build, which has dual issue.
+     - passes
 
 Several planned checks have no case of their own and are covered as
 follows, each with the status of the tests named.

@@ -6,7 +6,8 @@ module ym_app
 #(
   parameter int unsigned Z_MAX = 384,
   parameter int unsigned NUM_SLOTS = 3,
-  parameter int unsigned QUEUE_W = 3
+  parameter int unsigned QUEUE_W = 3,
+  parameter bit DUAL_ISSUE = 1'b0
 ) (
   input  logic i_clk,
   input  logic i_rst_n,
@@ -33,9 +34,22 @@ module ym_app
   input  logic i_iss_iter_first,
   input  logic [ITER_CNT_W-1:0] i_iss_iter,
 
+  // Second issue slot
+  input  logic [1:0] i_iss_act,
+  input  logic [COL_W-1:0] i_iss2_col,
+  input  logic i_iss2_ext,
+  input  logic [ZC_W-1:0] i_iss2_shift,
+  input  logic [SLOT_W-1:0] i_iss2_slot,
+  input  logic [ROW_W-1:0] i_iss2_row,
+  input  logic [DEG_W-1:0] i_iss2_kdeg,
+  input  logic i_iss2_first,
+  input  logic i_iss2_last,
+
   // Slot of the issuing layer, to the CNU
   output logic [$clog2(NUM_SLOTS)-1:0] o_rd_slot,
   output logic [Z_MAX*APP_W-1:0] o_rd_data,
+  output logic [$clog2(NUM_SLOTS)-1:0] o_rd2_slot,
+  output logic [Z_MAX*APP_W-1:0] o_rd2_data,
 
   // Channel-buffer read ports
   output logic o_ch_rd0_en,
@@ -116,6 +130,18 @@ module ym_app
   logic [ZC_W-1:0] iss_up;
   logic [Z_MAX*APP_W-1:0] iss_app;
 
+  // Circulants of the first slot, and of the second slot under dual issue
+  logic iss_act;
+  logic iss_fire;
+  logic iss2_act;
+  logic iss2_fire;
+  logic iss2_hazard;
+
+  assign iss_act = !DUAL_ISSUE || i_iss_act[0];
+  assign iss_fire = i_iss_fire && iss_act;
+  assign iss2_act = DUAL_ISSUE && i_iss_act[1];
+  assign iss2_fire = i_iss_fire && iss2_act;
+
   assign iss_kcol = i_iss_col[KCOL_W-1:0];
   assign iss_zc = i_blk_ctx[i_iss_tag].zc;
 
@@ -123,7 +149,7 @@ module ym_app
     assign iss_bypass[n] = wr_valid[n] && (wr_col[n] == iss_kcol);
   end
 
-  assign iss_hazard = !i_iss_ext && pending_r[iss_kcol] && !(|iss_bypass);
+  assign iss_hazard = iss_act && !i_iss_ext && pending_r[iss_kcol] && !(|iss_bypass);
   assign iss_first_touch = !i_iss_ext && (i_iss_blk_first || !touched_r[iss_kcol]);
   assign iss_from_ch = i_iss_ext || iss_first_touch;
 
@@ -139,7 +165,12 @@ module ym_app
     end
   end
 
-  assign o_iss_stall = iss_hazard || (i_iss_first && (!slot_any || i_q_full));
+  // A pair stalls as a whole. Its two layers start in different cycles, so one slot is
+  // allocated per cycle.
+  logic iss_alloc;
+
+  assign iss_alloc = (iss_act && i_iss_first) || (iss2_act && i_iss2_first);
+  assign o_iss_stall = iss_hazard || iss2_hazard || (iss_alloc && (!slot_any || i_q_full));
   assign o_stall = i_iss_valid && o_iss_stall;
   assign o_rd_slot = i_iss_first ? slot_alloc : cur_slot_r;
 
@@ -166,13 +197,18 @@ module ym_app
     end
   end
 
-  // Channel-buffer reads on first touch and for extension columns
-  assign o_ch_rd0_en = i_iss_fire && iss_first_touch && (i_iss_col >= COL_W'(2)) && !rst;
+  // Channel-buffer reads on first touch and for extension columns. The second slot only
+  // runs extension rows, whose kernel columns the core rows touched first, and its extension
+  // read never meets one of the first slot, so both slots share the extension port.
+  logic iss2_ch;
+
+  assign iss2_ch = iss2_fire && i_iss2_ext;
+  assign o_ch_rd0_en = iss_fire && iss_first_touch && (i_iss_col >= COL_W'(2)) && !rst;
   assign o_ch_rd0_side = i_blk_side[i_iss_tag];
   assign o_ch_rd0_col = i_iss_col - COL_W'(2);
-  assign o_ch_rd1_en = i_iss_fire && i_iss_ext && !rst;
+  assign o_ch_rd1_en = ((iss_fire && i_iss_ext) || iss2_ch) && !rst;
   assign o_ch_rd1_side = i_blk_side[i_iss_tag];
-  assign o_ch_rd1_col = i_iss_col - COL_W'(2);
+  assign o_ch_rd1_col = (iss2_ch ? i_iss2_col : i_iss_col) - COL_W'(2);
 
   // Read stage one cycle after issue
   logic rd1_valid_r;
@@ -192,8 +228,8 @@ module ym_app
       rd1_valid_r <= 1'b0;
       rd1_load_r <= 1'b0;
     end else begin
-      rd1_valid_r <= i_iss_fire;
-      rd1_load_r <= i_iss_fire && iss_first_touch;
+      rd1_valid_r <= iss_fire;
+      rd1_load_r <= iss_fire && iss_first_touch;
     end
     rd1_from_ch_r <= iss_from_ch;
     rd1_ext_r <= i_iss_ext;
@@ -233,6 +269,117 @@ module ym_app
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  // Second issue slot: its own read stage and shift network
+  logic [SLOT_AW-1:0] cur2_slot_r;
+  logic [KCOL_W-1:0] iss2_kcol;
+  logic [ZC_W-1:0] iss2_delta;
+  logic rd2_busy;
+
+  assign iss2_kcol = i_iss2_col[KCOL_W-1:0];
+  assign o_rd2_slot = i_iss2_first ? slot_alloc : cur2_slot_r;
+
+  if (DUAL_ISSUE) begin : g_second
+    logic [1:0] iss2_bypass;
+    logic [ZC_W-1:0] iss2_up;
+    logic [ZC_W-1:0] iss2_rot;
+    logic [Z_MAX*APP_W-1:0] iss2_app;
+    logic rd2_valid_r;
+    logic rd2_ext_r;
+    logic [ZC_W-1:0] rd2_delta_r;
+    logic [ZC_W-1:0] rd2_up_r;
+    logic rd2_tag_r;
+    logic [Z_MAX*APP_W-1:0] rd2_app_r;
+    logic [Z_MAX*APP_W-1:0] rd2_data;
+
+    for (genvar n = 0; n < 2; n++) begin : g_bypass2
+      assign iss2_bypass[n] = wr_valid[n] && (wr_col[n] == iss2_kcol);
+    end
+
+    assign rd2_busy = rd2_valid_r;
+
+    assign iss2_hazard = iss2_act && !i_iss2_ext && pending_r[iss2_kcol] && !(|iss2_bypass);
+
+    // Rotation of the stored copy, as for the first slot
+    always_comb begin
+      iss2_rot = rot_r[iss2_kcol];
+      iss2_app = app_r[iss2_kcol];
+      for (int n = 0; n < 2; n++) begin
+        if (iss2_bypass[n]) begin
+          iss2_rot = wr_shift[n];
+          iss2_app = i_ln_app[n];
+        end
+      end
+      if (i_iss2_ext) begin
+        iss2_delta = i_iss2_shift;
+        iss2_up = iss_zc - i_iss2_shift;
+      end else if (i_iss2_shift >= iss2_rot) begin
+        iss2_delta = i_iss2_shift - iss2_rot;
+        iss2_up = iss_zc + iss2_rot - i_iss2_shift;
+      end else begin
+        iss2_delta = i_iss2_shift + iss_zc - iss2_rot;
+        iss2_up = iss2_rot - i_iss2_shift;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (rst) begin
+        rd2_valid_r <= 1'b0;
+      end else begin
+        rd2_valid_r <= iss2_fire;
+      end
+      rd2_ext_r <= i_iss2_ext;
+      rd2_delta_r <= iss2_delta;
+      rd2_up_r <= iss2_up;
+      rd2_tag_r <= i_iss_tag;
+      rd2_app_r <= iss2_app;
+      if (iss2_fire && i_iss2_first) cur2_slot_r <= slot_alloc;
+    end
+
+    always_comb begin
+      for (int l = 0; l < int'(Z_MAX); l++) begin
+        logic signed [CH_W-1:0] ch;
+        ch = i_ch_rd1_data[l*CH_W+:CH_W];
+        rd2_data[l*APP_W+:APP_W] = rd2_ext_r ? APP_W'(ch) : rd2_app_r[l*APP_W+:APP_W];
+      end
+    end
+
+    /* verilator lint_off PINCONNECTEMPTY */  // The pipeline carries its own valid bits beside the data
+    ym_shift #(
+      .Z_MAX(Z_MAX),
+      .WIDTH(APP_W)
+    ) u_rd2_shift (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(rd2_valid_r),
+      .i_data(rd2_data),
+      .i_zc(i_blk_ctx[rd2_tag_r].zc),
+      .i_shift(rd2_delta_r),
+      .i_up_shift(rd2_up_r),
+      .o_valid(),
+      .o_data(o_rd2_data)
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+
+`ifndef SYNTHESIS
+    // The second slot never reads a pending column unless bypassed, never touches a column
+    // first, and never meets an extension read of the first slot
+    a_no_raw_hazard2: assert property (@(posedge i_clk) disable iff (rst)
+      iss2_fire && !i_iss2_ext |-> !pending_r[iss2_kcol] || (|iss2_bypass));
+    a_touched2: assert property (@(posedge i_clk) disable iff (rst)
+      iss2_fire && !i_iss2_ext |-> touched_r[iss2_kcol] && !i_iss_blk_first);
+    a_ext_port: assert property (@(posedge i_clk) disable iff (rst)
+      iss2_ch |-> !(iss_fire && (i_iss_ext || iss_first_touch)));
+    a_pair_columns: assert property (@(posedge i_clk) disable iff (rst)
+      iss_fire && iss2_fire && !i_iss_ext && !i_iss2_ext |-> (iss_kcol != iss2_kcol));
+`endif
+  end else begin : g_single
+    assign iss2_hazard = 1'b0;
+    assign iss2_delta = '0;
+    assign cur2_slot_r = '0;
+    assign rd2_busy = 1'b0;
+    assign o_rd2_data = '0;
+  end
+
   // Slot bookkeeping for the write phase
   logic [ZC_W-1:0] slot_delta_r [NUM_SLOTS][MAX_DEG];
   logic [ZC_W-1:0] slot_shift_r [NUM_SLOTS][MAX_DEG];
@@ -244,19 +391,21 @@ module ym_app
   logic [NUM_SLOTS-1:0] slot_release;
 
   always_ff @(posedge i_clk) begin
-    if (i_iss_fire) begin
-      if (i_iss_first) begin
-        cur_slot_r <= slot_alloc;
-        slot_row_r[slot_alloc] <= i_iss_row;
-        slot_kdeg_r[slot_alloc] <= i_iss_kdeg;
-        slot_tag_r[slot_alloc] <= i_iss_tag;
-        slot_iter_r[slot_alloc] <= i_iss_iter;
-        slot_qidx_r[slot_alloc] <= i_q_wptr;
-      end
-      if (!i_iss_ext) begin
-        slot_delta_r[o_rd_slot][i_iss_slot] <= iss_delta;
-        slot_shift_r[o_rd_slot][i_iss_slot] <= i_iss_shift;
-      end
+    if (iss_fire && i_iss_first) cur_slot_r <= slot_alloc;
+    if ((iss_fire && i_iss_first) || (iss2_fire && i_iss2_first)) begin
+      slot_row_r[slot_alloc] <= (iss2_fire && i_iss2_first) ? i_iss2_row : i_iss_row;
+      slot_kdeg_r[slot_alloc] <= (iss2_fire && i_iss2_first) ? i_iss2_kdeg : i_iss_kdeg;
+      slot_tag_r[slot_alloc] <= i_iss_tag;
+      slot_iter_r[slot_alloc] <= i_iss_iter;
+      slot_qidx_r[slot_alloc] <= i_q_wptr;
+    end
+    if (iss_fire && !i_iss_ext) begin
+      slot_delta_r[o_rd_slot][i_iss_slot] <= iss_delta;
+      slot_shift_r[o_rd_slot][i_iss_slot] <= i_iss_shift;
+    end
+    if (iss2_fire && !i_iss2_ext) begin
+      slot_delta_r[o_rd2_slot][i_iss2_slot] <= iss2_delta;
+      slot_shift_r[o_rd2_slot][i_iss2_slot] <= i_iss2_shift;
     end
   end
 
@@ -265,7 +414,7 @@ module ym_app
       slot_free_r <= '1;
     end else begin
       for (int s = 0; s < int'(NUM_SLOTS); s++) begin
-        if (i_iss_fire && i_iss_first && (slot_alloc == SLOT_AW'(s))) slot_free_r[s] <= 1'b0;
+        if (i_iss_fire && iss_alloc && (slot_alloc == SLOT_AW'(s))) slot_free_r[s] <= 1'b0;
         else if (slot_release[s]) slot_free_r[s] <= 1'b1;
       end
     end
@@ -296,9 +445,12 @@ module ym_app
           count++;
         end
       end
-      if (i_iss_fire && i_iss_last && (count < int'(NUM_SLOTS))) begin
+      if (iss_fire && i_iss_last && (count < int'(NUM_SLOTS))) begin
         valid_q[count] = 1'b1;
         slot_q[count] = o_rd_slot;
+      end else if (iss2_fire && i_iss2_last && (count < int'(NUM_SLOTS))) begin
+        valid_q[count] = 1'b1;
+        slot_q[count] = o_rd2_slot;
       end
       for (int i = 0; i < int'(NUM_SLOTS); i++) begin
         ready_valid_r[i] <= valid_q[i];
@@ -565,11 +717,12 @@ module ym_app
           written[lane_phase[n]][wr_col[n]] = 1'b1;
         end
       end
-      if (i_iss_fire && i_iss_first && i_iss_iter_first) written[{i_iss_tag, i_iss_iter[0]}] = '0;
-      if (i_iss_fire && !i_iss_ext) begin
+      if (iss_fire && i_iss_first && i_iss_iter_first) written[{i_iss_tag, i_iss_iter[0]}] = '0;
+      if (iss2_fire && !i_iss2_ext) pending[iss2_kcol] = 1'b1;
+      if (iss_fire && !i_iss_ext) begin
         pending[iss_kcol] = 1'b1;
         touched_r <= (i_iss_blk_first ? '0 : touched_r) | (KERNEL_COLS'(1) << iss_kcol);
-      end else if (i_iss_fire && i_iss_blk_first) begin
+      end else if (iss_fire && i_iss_blk_first) begin
         touched_r <= '0;
       end
       pending_r <= pending;
@@ -578,13 +731,14 @@ module ym_app
   end
 
   assign o_busy = (|pending_r) || (|seq_valid_r) || rd1_valid_r || ready_valid_r[0] ||
+                  rd2_busy ||
                   (|g_lane[0].m_valid_r) || (|g_lane[1].m_valid_r) ||
                   (|g_lane[0].h_valid_r) || (|g_lane[1].h_valid_r);
 
 `ifndef SYNTHESIS
   // No kernel column is read while a write to it is pending, unless bypassed
   a_no_raw_hazard: assert property (@(posedge i_clk) disable iff (rst)
-    i_iss_fire && !i_iss_ext |-> !pending_r[iss_kcol] || (|iss_bypass));
+    iss_fire && !i_iss_ext |-> !pending_r[iss_kcol] || (|iss_bypass));
   // Two lanes never write one column in a cycle, nor a lane and the load port
   a_lane_distinct: assert property (@(posedge i_clk) disable iff (rst)
     wr_valid[0] && wr_valid[1] |-> (wr_col[0] != wr_col[1]));
@@ -601,7 +755,10 @@ module ym_app
     !(lane_pop[0] && lane_pop[1]));
   // The ready queue never overflows
   a_ready_room: assert property (@(posedge i_clk) disable iff (rst)
-    i_iss_fire && i_iss_last |-> !ready_valid_r[NUM_SLOTS-1] || (|lane_pop));
+    (iss_fire && i_iss_last) || (iss2_fire && i_iss2_last) |-> !ready_valid_r[NUM_SLOTS-1] || (|lane_pop));
+  // The layers of a pair end in different cycles
+  a_last_apart: assert property (@(posedge i_clk) disable iff (rst)
+    !(iss_fire && i_iss_last && iss2_fire && i_iss2_last));
   // The stall only depends on issue fields
   a_issue_hold: assert property (@(posedge i_clk) disable iff (rst)
     i_iss_valid && o_iss_stall |=> i_iss_valid);

@@ -6,7 +6,8 @@ module ym_cnu
 #(
   parameter int unsigned Z_MAX = 384,
   parameter int unsigned NUM_SLOTS = 3,
-  parameter int unsigned SIGN_DEPTH = 274
+  parameter int unsigned SIGN_DEPTH = 274,
+  parameter bit DUAL_ISSUE = 1'b0
 ) (
   input  logic i_clk,
   input  logic i_rst_n,
@@ -30,6 +31,17 @@ module ym_cnu
   // Rotated read data, three cycles after issue
   input  logic [Z_MAX*APP_W-1:0] i_rd_data,
 
+  // Second issue slot
+  input  logic i_rd2_fire,
+  input  logic i_rd2_first,
+  input  logic i_rd2_last,
+  input  logic i_rd2_ext,
+  input  logic [ROW_W-1:0] i_rd2_row,
+  input  logic [SLOT_W-1:0] i_rd2_pos,
+  input  logic [$clog2(SIGN_DEPTH)-1:0] i_rd2_sign_addr,
+  input  logic [$clog2(NUM_SLOTS)-1:0] i_rd2_slot,
+  input  logic [Z_MAX*APP_W-1:0] i_rd2_data,
+
   // Write lanes, rotated APP data one cycle after the lane fields
   input  logic [1:0] i_ln_valid,
   input  logic [1:0] i_ln_first,
@@ -51,6 +63,8 @@ module ym_cnu
   localparam int unsigned MAG_W = LLR_W - 1;
   localparam int unsigned MAG_STORE_W = $clog2(C2V_MAX + 1);
   localparam int unsigned REC_W = 2 * MAG_STORE_W + SLOT_W;
+  localparam int unsigned NUM_ISSUE = DUAL_ISSUE ? 2 : 1;
+  localparam int unsigned ISSUE_W = (NUM_ISSUE > 1) ? $clog2(NUM_ISSUE) : 1;
 
   typedef struct packed {
     logic [MAG_STORE_W-1:0] min1;
@@ -110,6 +124,45 @@ module ym_cnu
     end
   end
 
+  // Issue slots
+  logic rd_fire [NUM_ISSUE];
+  logic rd_first [NUM_ISSUE];
+  logic rd_last [NUM_ISSUE];
+  logic rd_ext [NUM_ISSUE];
+  logic [ROW_W-1:0] rd_row [NUM_ISSUE];
+  logic [SLOT_W-1:0] rd_pos [NUM_ISSUE];
+  logic [SIGN_AW-1:0] rd_sign_addr [NUM_ISSUE];
+  logic [SLOT_AW-1:0] rd_slot [NUM_ISSUE];
+  logic [Z_MAX*APP_W-1:0] rd_data [NUM_ISSUE];
+
+  assign rd_fire[0] = i_rd_fire;
+  assign rd_first[0] = i_rd_first;
+  assign rd_last[0] = i_rd_last;
+  assign rd_ext[0] = i_rd_ext;
+  assign rd_row[0] = i_rd_row;
+  assign rd_pos[0] = i_rd_pos;
+  assign rd_sign_addr[0] = i_rd_sign_addr;
+  assign rd_slot[0] = i_rd_slot;
+  assign rd_data[0] = i_rd_data;
+
+  if (DUAL_ISSUE) begin : g_dual_in
+    assign rd_fire[NUM_ISSUE-1] = i_rd2_fire;
+    assign rd_first[NUM_ISSUE-1] = i_rd2_first;
+    assign rd_last[NUM_ISSUE-1] = i_rd2_last;
+    assign rd_ext[NUM_ISSUE-1] = i_rd2_ext;
+    assign rd_row[NUM_ISSUE-1] = i_rd2_row;
+    assign rd_pos[NUM_ISSUE-1] = i_rd2_pos;
+    assign rd_sign_addr[NUM_ISSUE-1] = i_rd2_sign_addr;
+    assign rd_slot[NUM_ISSUE-1] = i_rd2_slot;
+    assign rd_data[NUM_ISSUE-1] = i_rd2_data;
+  end else begin : g_single_in
+    /* verilator lint_off UNUSEDSIGNAL */  // The second issue slot is not built in a single-issue build
+    logic unused_second;
+    assign unused_second = ^{i_rd2_fire, i_rd2_first, i_rd2_last, i_rd2_ext, i_rd2_row, i_rd2_pos,
+                             i_rd2_sign_addr, i_rd2_slot, i_rd2_data};
+    /* verilator lint_on UNUSEDSIGNAL */
+  end
+
   // Record store and validity
   logic [MAX_ROWS-1:0] rec_valid_r;
   logic [MAX_ROWS-1:0] rec_tag_r;
@@ -117,6 +170,20 @@ module ym_cnu
   logic [ROW_W-1:0] rec_waddr;
   logic [Z_MAX*REC_W-1:0] rec_wdata;
   logic [Z_MAX*REC_W-1:0] rec_rdata;
+  logic rec_re;
+  logic [ROW_W-1:0] rec_raddr;
+
+  // The layers of a pair start in different cycles, so one record read port serves both slots
+  always_comb begin
+    rec_re = 1'b0;
+    rec_raddr = rd_row[0];
+    for (int s = 0; s < int'(NUM_ISSUE); s++) begin
+      if (rd_fire[s] && rd_first[s]) begin
+        rec_re = 1'b1;
+        rec_raddr = rd_row[s];
+      end
+    end
+  end
 
   // Keep the RAM ports idle during reset, because their enables come from registers that
   // hold power-up values until the first reset edge
@@ -128,63 +195,69 @@ module ym_cnu
     .i_we(rec_we && !rst),
     .i_waddr(rec_waddr),
     .i_wdata(rec_wdata),
-    .i_re(i_rd_fire && i_rd_first && !rst),
-    .i_raddr(i_rd_row),
+    .i_re(rec_re && !rst),
+    .i_raddr(rec_raddr),
     .o_rdata(rec_rdata)
   );
 
-  // Sign stores, one bank per write lane
+  // Sign stores, one bank per write lane and issue slot. A row issues from the same slot in
+  // every iteration of a block, so its signs are read back from the bank of that slot.
   logic [MAX_ROWS-1:0] sign_bank_r;
   logic [1:0] sign_we;
   logic [SIGN_AW-1:0] sign_waddr [2];
   logic [Z_MAX-1:0] sign_wdata [2];
-  logic [Z_MAX-1:0] sign_rdata [2];
+  logic [Z_MAX-1:0] sign_rdata [2][NUM_ISSUE];
   logic [ROW_W-1:0] sign_wrow [2];
+  logic [ISSUE_W-1:0] sign_wissue [2];
 
   for (genvar b = 0; b < 2; b++) begin : g_sign
-    ym_ram_1r1w #(
-      .WIDTH(Z_MAX),
-      .DEPTH(SIGN_DEPTH)
-    ) u_sign_store (
-      .i_clk(i_clk),
-      .i_we(sign_we[b] && !rst),
-      .i_waddr(sign_waddr[b]),
-      .i_wdata(sign_wdata[b]),
-      .i_re(i_rd_fire && !i_rd_ext && !rst),
-      .i_raddr(i_rd_sign_addr),
-      .o_rdata(sign_rdata[b])
-    );
+    for (genvar s = 0; s < int'(NUM_ISSUE); s++) begin : g_issue
+      ym_ram_1r1w #(
+        .WIDTH(Z_MAX),
+        .DEPTH(SIGN_DEPTH)
+      ) u_sign_store (
+        .i_clk(i_clk),
+        .i_we(sign_we[b] && ((NUM_ISSUE == 1) || (sign_wissue[b] == ISSUE_W'(s))) && !rst),
+        .i_waddr(sign_waddr[b]),
+        .i_wdata(sign_wdata[b]),
+        .i_re(rd_fire[s] && !rd_ext[s] && !rst),
+        .i_raddr(rd_sign_addr[s]),
+        .o_rdata(sign_rdata[b][s])
+      );
+    end
   end
 
   // Read pipeline control
-  logic [3:0] rd_valid_r;
-  logic [3:0] rd_first_r;
-  logic [3:0] rd_last_r;
-  logic [2:0] rd_ext_r;
-  logic [SLOT_W-1:0] rd_pos_r [4];
-  logic [SLOT_AW-1:0] rd_slot_r [4];
-  logic [3:0] rd_tag_r;
+  logic [3:0] rd_valid_r [NUM_ISSUE];
+  logic [3:0] rd_first_r [NUM_ISSUE];
+  logic [3:0] rd_last_r [NUM_ISSUE];
+  logic [2:0] rd_ext_r [NUM_ISSUE];
+  logic [SLOT_W-1:0] rd_pos_r [NUM_ISSUE][4];
+  logic [SLOT_AW-1:0] rd_slot_r [NUM_ISSUE][4];
+  logic [3:0] rd_tag_r [NUM_ISSUE];
   logic rd_rec_ok_r;
-  logic rd_bank_r;
+  logic rd_bank_r [NUM_ISSUE];
 
   always_ff @(posedge i_clk) begin
-    if (rst) begin
-      rd_valid_r <= '0;
-    end else begin
-      rd_valid_r <= {rd_valid_r[2:0], i_rd_fire};
+    for (int s = 0; s < int'(NUM_ISSUE); s++) begin
+      if (rst) begin
+        rd_valid_r[s] <= '0;
+      end else begin
+        rd_valid_r[s] <= {rd_valid_r[s][2:0], rd_fire[s]};
+      end
+      rd_first_r[s] <= {rd_first_r[s][2:0], rd_first[s]};
+      rd_last_r[s] <= {rd_last_r[s][2:0], rd_last[s]};
+      rd_ext_r[s] <= {rd_ext_r[s][1:0], rd_ext[s]};
+      rd_tag_r[s] <= {rd_tag_r[s][2:0], i_rd_tag};
+      rd_pos_r[s][0] <= rd_pos[s];
+      rd_slot_r[s][0] <= rd_slot[s];
+      for (int i = 1; i < 4; i++) begin
+        rd_pos_r[s][i] <= rd_pos_r[s][i-1];
+        rd_slot_r[s][i] <= rd_slot_r[s][i-1];
+      end
+      rd_bank_r[s] <= sign_bank_r[rd_row[s]];
     end
-    rd_first_r <= {rd_first_r[2:0], i_rd_first};
-    rd_last_r <= {rd_last_r[2:0], i_rd_last};
-    rd_ext_r <= {rd_ext_r[1:0], i_rd_ext};
-    rd_tag_r <= {rd_tag_r[2:0], i_rd_tag};
-    rd_pos_r[0] <= i_rd_pos;
-    rd_slot_r[0] <= i_rd_slot;
-    for (int i = 1; i < 4; i++) begin
-      rd_pos_r[i] <= rd_pos_r[i-1];
-      rd_slot_r[i] <= rd_slot_r[i-1];
-    end
-    rd_rec_ok_r <= rec_valid_r[i_rd_row] && (rec_tag_r[i_rd_row] == i_rd_tag);
-    rd_bank_r <= sign_bank_r[i_rd_row];
+    rd_rec_ok_r <= rec_valid_r[rec_raddr] && (rec_tag_r[rec_raddr] == i_rd_tag);
   end
 
   // Layer slots
@@ -199,90 +272,102 @@ module ym_cnu
   logic [SIGN_AW-1:0] slot_sign_base_r [NUM_SLOTS];
   logic [ROW_W-1:0] slot_row_r [NUM_SLOTS];
   logic [NUM_SLOTS-1:0] slot_tag_r;
+  logic [ISSUE_W-1:0] slot_issue_r [NUM_SLOTS];
+
+  logic signed [APP_W-1:0] rd_v2c [NUM_ISSUE][Z_MAX];
+  logic [Z_MAX-1:0] rd_sign [NUM_ISSUE];
+
+  for (genvar s = 0; s < int'(NUM_ISSUE); s++) begin : g_rd_sign
+    assign rd_sign[s] = rd_bank_r[s] ? sign_rdata[1][s] : sign_rdata[0][s];
+  end
 
   // Capture the old record and the old signs one cycle after issue
   always_ff @(posedge i_clk) begin
-    if (i_rd_fire && i_rd_first) begin
-      slot_sign_base_r[i_rd_slot] <= i_rd_sign_addr - SIGN_AW'(i_rd_pos);
-      slot_row_r[i_rd_slot] <= i_rd_row;
-      slot_tag_r[i_rd_slot] <= i_rd_tag;
-      slot_has_ext_r[i_rd_slot] <= 1'b0;
-    end
-    if (i_rd_fire && i_rd_ext) begin
-      slot_has_ext_r[i_rd_slot] <= 1'b1;
-      slot_ext_pos_r[i_rd_slot] <= i_rd_pos;
-    end
-    if (rd_valid_r[0] && rd_first_r[0]) begin
-      for (int l = 0; l < int'(Z_MAX); l++) begin
-        slot_old_r[rd_slot_r[0]][l] <= rd_rec_ok_r ? rec_t'(rec_rdata[l*REC_W+:REC_W]) : '0;
+    for (int s = 0; s < int'(NUM_ISSUE); s++) begin
+      if (rd_fire[s] && rd_first[s]) begin
+        slot_sign_base_r[rd_slot[s]] <= rd_sign_addr[s] - SIGN_AW'(rd_pos[s]);
+        slot_row_r[rd_slot[s]] <= rd_row[s];
+        slot_tag_r[rd_slot[s]] <= i_rd_tag;
+        slot_issue_r[rd_slot[s]] <= ISSUE_W'(s);
+        slot_has_ext_r[rd_slot[s]] <= 1'b0;
       end
-    end
-    if (rd_valid_r[0] && !rd_ext_r[0]) begin
-      slot_sign_r[rd_slot_r[0]][rd_pos_r[0]] <= rd_bank_r ? sign_rdata[1] : sign_rdata[0];
-    end
-  end
-
-  // Select the old record and carry the old signs ahead of the data, so that the v2c stage
-  // sees them straight from registers
-  rec_t rd_old_r [Z_MAX];
-  logic [Z_MAX-1:0] rd_sign_r [1:2];
-
-  always_ff @(posedge i_clk) begin
-    rd_sign_r[1] <= rd_bank_r ? sign_rdata[1] : sign_rdata[0];
-    rd_sign_r[2] <= rd_sign_r[1];
-    for (int l = 0; l < int'(Z_MAX); l++) rd_old_r[l] <= slot_old_r[rd_slot_r[1]][l];
-  end
-
-  // Form v2c three cycles after issue
-  logic [Z_MAX*APP_W-1:0] v2c_r;
-  logic signed [APP_W-1:0] rd_v2c [Z_MAX];
-
-  always_comb begin
-    for (int l = 0; l < int'(Z_MAX); l++) begin
-      logic signed [APP_W-1:0] value;
-      value = i_rd_data[l*APP_W+:APP_W];
-      if (rd_ext_r[2]) begin
-        rd_v2c[l] = value;
-      end else begin
-        rd_v2c[l] = sat_add((APP_W + 1)'(value),
-                            -c2v_value(rd_old_r[l], rd_sign_r[2][l], rd_pos_r[2]));
+      if (rd_fire[s] && rd_ext[s]) begin
+        slot_has_ext_r[rd_slot[s]] <= 1'b1;
+        slot_ext_pos_r[rd_slot[s]] <= rd_pos[s];
       end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int l = 0; l < int'(Z_MAX); l++) v2c_r[l*APP_W+:APP_W] <= rd_v2c[l];
-    if (rd_valid_r[2] && rd_ext_r[2]) begin
-      for (int l = 0; l < int'(Z_MAX); l++) begin
-        slot_ext_r[rd_slot_r[2]][l*CH_W+:CH_W] <= rd_v2c[l][CH_W-1:0];
+      if (rd_valid_r[s][0] && rd_first_r[s][0]) begin
+        for (int l = 0; l < int'(Z_MAX); l++) begin
+          slot_old_r[rd_slot_r[s][0]][l] <= rd_rec_ok_r ? rec_t'(rec_rdata[l*REC_W+:REC_W]) : '0;
+        end
+      end
+      if (rd_valid_r[s][0] && !rd_ext_r[s][0]) begin
+        slot_sign_r[rd_slot_r[s][0]][rd_pos_r[s][0]] <= rd_sign[s];
+      end
+      if (rd_valid_r[s][2] && rd_ext_r[s][2]) begin
+        for (int l = 0; l < int'(Z_MAX); l++) begin
+          slot_ext_r[rd_slot_r[s][2]][l*CH_W+:CH_W] <= rd_v2c[s][l][CH_W-1:0];
+        end
       end
     end
   end
 
   // Accumulate min1, min2, index and sign product
-  acc_t acc_r [Z_MAX];
+  acc_t acc_r [NUM_ISSUE][Z_MAX];
 
-  always_ff @(posedge i_clk) begin
-    if (rd_valid_r[3]) begin
+  for (genvar s = 0; s < int'(NUM_ISSUE); s++) begin : g_read
+    // Select the old record and carry the old signs ahead of the data, so that the v2c stage
+    // sees them straight from registers
+    rec_t rd_old_r [Z_MAX];
+    logic [Z_MAX-1:0] rd_sign_r [1:2];
+
+    always_ff @(posedge i_clk) begin
+      rd_sign_r[1] <= rd_sign[s];
+      rd_sign_r[2] <= rd_sign_r[1];
+      for (int l = 0; l < int'(Z_MAX); l++) rd_old_r[l] <= slot_old_r[rd_slot_r[s][1]][l];
+    end
+
+    // Form v2c three cycles after issue
+    logic [Z_MAX*APP_W-1:0] v2c_r;
+
+    always_comb begin
       for (int l = 0; l < int'(Z_MAX); l++) begin
         logic signed [APP_W-1:0] value;
-        logic [MAG_W-1:0] mag;
-        value = v2c_r[l*APP_W+:APP_W];
-        mag = magnitude(value);
-        if (rd_first_r[3]) begin
-          acc_r[l].min1 <= mag;
-          acc_r[l].min2 <= {MAG_W{1'b1}};
-          acc_r[l].idx <= rd_pos_r[3];
-          acc_r[l].sign <= value[APP_W-1];
+        value = rd_data[s][l*APP_W+:APP_W];
+        if (rd_ext_r[s][2]) begin
+          rd_v2c[s][l] = value;
         end else begin
-          if (mag < acc_r[l].min1) begin
-            acc_r[l].min1 <= mag;
-            acc_r[l].min2 <= acc_r[l].min1;
-            acc_r[l].idx <= rd_pos_r[3];
-          end else if (mag < acc_r[l].min2) begin
-            acc_r[l].min2 <= mag;
+          rd_v2c[s][l] = sat_add((APP_W + 1)'(value),
+                                 -c2v_value(rd_old_r[l], rd_sign_r[2][l], rd_pos_r[s][2]));
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      for (int l = 0; l < int'(Z_MAX); l++) v2c_r[l*APP_W+:APP_W] <= rd_v2c[s][l];
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (rd_valid_r[s][3]) begin
+        for (int l = 0; l < int'(Z_MAX); l++) begin
+          logic signed [APP_W-1:0] value;
+          logic [MAG_W-1:0] mag;
+          value = v2c_r[l*APP_W+:APP_W];
+          mag = magnitude(value);
+          if (rd_first_r[s][3]) begin
+            acc_r[s][l].min1 <= mag;
+            acc_r[s][l].min2 <= {MAG_W{1'b1}};
+            acc_r[s][l].idx <= rd_pos_r[s][3];
+            acc_r[s][l].sign <= value[APP_W-1];
+          end else begin
+            if (mag < acc_r[s][l].min1) begin
+              acc_r[s][l].min1 <= mag;
+              acc_r[s][l].min2 <= acc_r[s][l].min1;
+              acc_r[s][l].idx <= rd_pos_r[s][3];
+            end else if (mag < acc_r[s][l].min2) begin
+              acc_r[s][l].min2 <= mag;
+            end
+            acc_r[s][l].sign <= acc_r[s][l].sign ^ value[APP_W-1];
           end
-          acc_r[l].sign <= acc_r[l].sign ^ value[APP_W-1];
         end
       end
     end
@@ -292,30 +377,43 @@ module ym_cnu
   logic fin_valid_r;
   logic [SLOT_AW-1:0] fin_slot_r;
   logic fin_tag_r;
+  logic [ISSUE_W-1:0] fin_issue_r;
   logic ext_valid_r;
   logic [SLOT_AW-1:0] ext_slot_r;
   rec_t fin_rec [Z_MAX];
+  acc_t fin_acc [Z_MAX];
 
+  // The layers of a pair end in different cycles, so one closing stage serves both slots
   always_ff @(posedge i_clk) begin
+    logic fin_any;
+    fin_any = 1'b0;
+    for (int s = 0; s < int'(NUM_ISSUE); s++) begin
+      if (rd_valid_r[s][3] && rd_last_r[s][3]) begin
+        fin_any = 1'b1;
+        fin_slot_r <= rd_slot_r[s][3];
+        fin_tag_r <= rd_tag_r[s][3];
+        fin_issue_r <= ISSUE_W'(s);
+      end
+    end
     if (rst) begin
       fin_valid_r <= 1'b0;
       ext_valid_r <= 1'b0;
     end else begin
-      fin_valid_r <= rd_valid_r[3] && rd_last_r[3];
+      fin_valid_r <= fin_any;
       ext_valid_r <= fin_valid_r;
     end
-    fin_slot_r <= rd_slot_r[3];
-    fin_tag_r <= rd_tag_r[3];
     ext_slot_r <= fin_slot_r;
   end
 
   always_comb begin
     for (int l = 0; l < int'(Z_MAX); l++) begin
-      fin_rec[l].min1 = scale(acc_r[l].min1, i_blk_ctx[fin_tag_r].offset_ms,
+      fin_acc[l] = acc_r[0][l];
+      if ((NUM_ISSUE > 1) && (fin_issue_r != '0)) fin_acc[l] = acc_r[NUM_ISSUE-1][l];
+      fin_rec[l].min1 = scale(fin_acc[l].min1, i_blk_ctx[fin_tag_r].offset_ms,
                               i_blk_ctx[fin_tag_r].ms_offset);
-      fin_rec[l].min2 = scale(acc_r[l].min2, i_blk_ctx[fin_tag_r].offset_ms,
+      fin_rec[l].min2 = scale(fin_acc[l].min2, i_blk_ctx[fin_tag_r].offset_ms,
                               i_blk_ctx[fin_tag_r].ms_offset);
-      fin_rec[l].idx = acc_r[l].idx;
+      fin_rec[l].idx = fin_acc[l].idx;
     end
   end
 
@@ -330,7 +428,7 @@ module ym_cnu
     if (fin_valid_r) begin
       for (int l = 0; l < int'(Z_MAX); l++) begin
         slot_new_r[fin_slot_r][l] <= fin_rec[l];
-        slot_sprod_r[fin_slot_r][l] <= acc_r[l].sign;
+        slot_sprod_r[fin_slot_r][l] <= fin_acc[l].sign;
       end
     end
   end
@@ -456,6 +554,7 @@ module ym_cnu
       sign_waddr[n] <= slot_sign_base_r[ln4_slot_r] + SIGN_AW'(ln4_pos_r);
       sign_wdata[n] <= new_sign;
       sign_wrow[n] <= slot_row_r[ln4_slot_r];
+      sign_wissue[n] <= slot_issue_r[ln4_slot_r];
     end
 
     // Reduce over the lanes after the register, off the adder path
@@ -478,6 +577,15 @@ module ym_cnu
   // Both lanes never write signs of one row in the same cycle
   a_sign_rows: assert property (@(posedge i_clk) disable iff (rst)
     sign_we[0] && sign_we[1] |-> (sign_wrow[0] != sign_wrow[1]));
+  // The layers of a pair never start or end in the same cycle
+  if (DUAL_ISSUE) begin : g_dual_checks
+    a_first_apart: assert property (@(posedge i_clk) disable iff (rst)
+      !(rd_fire[0] && rd_first[0] && rd_fire[1] && rd_first[1]));
+    a_fin_apart: assert property (@(posedge i_clk) disable iff (rst)
+      !(rd_valid_r[0][3] && rd_last_r[0][3] && rd_valid_r[1][3] && rd_last_r[1][3]));
+    a_ext_apart: assert property (@(posedge i_clk) disable iff (rst)
+      !(rd_valid_r[0][2] && rd_ext_r[0][2] && rd_valid_r[1][2] && rd_ext_r[1][2]));
+  end
 `endif
 
 

@@ -5,9 +5,7 @@ module ym_dec
   import ym_bg_pkg::*;
 #(
   parameter int unsigned Z_MAX = 384,
-  /* verilator lint_off UNUSEDPARAM */  // Dual issue is not built yet, every build issues one circulant per cycle
   parameter bit DUAL_ISSUE = 1'b1
-  /* verilator lint_on UNUSEDPARAM */
 ) (
   input  logic i_clk,
   input  logic i_rst_n,
@@ -47,7 +45,8 @@ module ym_dec
   output logic o_stall
 );
 
-  localparam int unsigned NUM_SLOTS = 3;
+  // A pair holds two layer slots at once, so dual issue adds one
+  localparam int unsigned NUM_SLOTS = DUAL_ISSUE ? 4 : 3;
   localparam int unsigned QUEUE_W = 3;
   localparam int unsigned SIGN_DEPTH = 274;
   localparam int unsigned SIGN_AW = $clog2(SIGN_DEPTH);
@@ -79,6 +78,21 @@ module ym_dec
   logic [ITER_CNT_W-1:0] iss_iter;
   logic iss_iter_max;
   logic iss_early_term;
+  logic [1:0] iss_act;
+  logic [COL_W-1:0] iss2_col;
+  logic iss2_ext;
+  logic [ZC_W-1:0] iss2_shift;
+  logic [SLOT_W-1:0] iss2_slot;
+  logic [ROW_W-1:0] iss2_row;
+  logic [DEG_W-1:0] iss2_kdeg;
+  logic [SIGN_AW-1:0] iss2_sign_addr;
+  logic iss2_first;
+  logic iss2_last;
+  logic iss2_iter_last;
+  logic iss_fire0;
+  logic iss_fire1;
+  logic q_push;
+  logic q_iter_last;
 
   // Termination
   logic flush_valid;
@@ -90,6 +104,8 @@ module ym_dec
   // Read and write data paths
   logic [SLOT_AW-1:0] rd_slot;
   logic [Z_MAX*APP_W-1:0] rd_data;
+  logic [SLOT_AW-1:0] rd2_slot;
+  logic [Z_MAX*APP_W-1:0] rd2_data;
   logic [1:0] ln_valid;
   logic [1:0] ln_first;
   logic [1:0] ln_last;
@@ -116,7 +132,8 @@ module ym_dec
   logic term_busy;
 
   ym_sched #(
-    .SIGN_DEPTH(SIGN_DEPTH)
+    .SIGN_DEPTH(SIGN_DEPTH),
+    .DUAL_ISSUE(DUAL_ISSUE)
   ) u_sched (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
@@ -147,6 +164,17 @@ module ym_dec
     .o_iss_iter(iss_iter),
     .o_iss_iter_max(iss_iter_max),
     .o_iss_early_term(iss_early_term),
+    .o_iss_act(iss_act),
+    .o_iss2_col(iss2_col),
+    .o_iss2_ext(iss2_ext),
+    .o_iss2_shift(iss2_shift),
+    .o_iss2_slot(iss2_slot),
+    .o_iss2_row(iss2_row),
+    .o_iss2_kdeg(iss2_kdeg),
+    .o_iss2_sign_addr(iss2_sign_addr),
+    .o_iss2_first(iss2_first),
+    .o_iss2_last(iss2_last),
+    .o_iss2_iter_last(iss2_iter_last),
     .i_flush_valid(flush_valid),
     .i_flush_tag(flush_tag),
     .i_handed_off(handed_off),
@@ -158,7 +186,8 @@ module ym_dec
   ym_app #(
     .Z_MAX(Z_MAX),
     .NUM_SLOTS(NUM_SLOTS),
-    .QUEUE_W(QUEUE_W)
+    .QUEUE_W(QUEUE_W),
+    .DUAL_ISSUE(DUAL_ISSUE)
   ) u_app (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
@@ -180,8 +209,19 @@ module ym_dec
     .i_iss_blk_first(iss_blk_first),
     .i_iss_iter_first(iss_iter_first),
     .i_iss_iter(iss_iter),
+    .i_iss_act(iss_act),
+    .i_iss2_col(iss2_col),
+    .i_iss2_ext(iss2_ext),
+    .i_iss2_shift(iss2_shift),
+    .i_iss2_slot(iss2_slot),
+    .i_iss2_row(iss2_row),
+    .i_iss2_kdeg(iss2_kdeg),
+    .i_iss2_first(iss2_first),
+    .i_iss2_last(iss2_last),
     .o_rd_slot(rd_slot),
     .o_rd_data(rd_data),
+    .o_rd2_slot(rd2_slot),
+    .o_rd2_data(rd2_data),
     .o_ch_rd0_en(o_ch_rd0_en),
     .o_ch_rd0_side(o_ch_rd0_side),
     .o_ch_rd0_col(o_ch_rd0_col),
@@ -218,14 +258,15 @@ module ym_dec
   ym_cnu #(
     .Z_MAX(Z_MAX),
     .NUM_SLOTS(NUM_SLOTS),
-    .SIGN_DEPTH(SIGN_DEPTH)
+    .SIGN_DEPTH(SIGN_DEPTH),
+    .DUAL_ISSUE(DUAL_ISSUE)
   ) u_cnu (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
     .i_srst_clear(i_srst_clear),
     .i_blk_ctx(blk_ctx),
     .i_blk_start(blk_start),
-    .i_rd_fire(iss_fire),
+    .i_rd_fire(iss_fire0),
     .i_rd_first(iss_first),
     .i_rd_last(iss_last),
     .i_rd_ext(iss_ext),
@@ -235,6 +276,15 @@ module ym_dec
     .i_rd_tag(iss_tag),
     .i_rd_slot(rd_slot),
     .i_rd_data(rd_data),
+    .i_rd2_fire(iss_fire1),
+    .i_rd2_first(iss2_first),
+    .i_rd2_last(iss2_last),
+    .i_rd2_ext(iss2_ext),
+    .i_rd2_row(iss2_row),
+    .i_rd2_pos(iss2_slot),
+    .i_rd2_sign_addr(iss2_sign_addr),
+    .i_rd2_slot(rd2_slot),
+    .i_rd2_data(rd2_data),
     .i_ln_valid(ln_valid),
     .i_ln_first(ln_first),
     .i_ln_last(ln_last),
@@ -258,11 +308,11 @@ module ym_dec
     .i_blk_ctx(blk_ctx),
     .i_blk_start(blk_start),
     .i_blk_start_tag(blk_start_tag),
-    .i_q_push(iss_fire && iss_first),
+    .i_q_push(q_push),
     .i_q_tag(iss_tag),
     .i_q_iter(iss_iter),
     .i_q_iter_first(iss_iter_first),
-    .i_q_iter_last(iss_iter_last),
+    .i_q_iter_last(q_iter_last),
     .i_q_iter_max(iss_iter_max),
     .i_q_early_term(iss_early_term),
     .o_q_full(q_full),
@@ -290,11 +340,18 @@ module ym_dec
     .o_busy(term_busy)
   );
 
+  // Circulants issued by each slot. The layers of a pair start in different cycles, so the
+  // layer queue takes one entry per cycle.
+  assign iss_fire0 = iss_fire && (!DUAL_ISSUE || iss_act[0]);
+  assign iss_fire1 = DUAL_ISSUE && iss_fire && iss_act[1];
+  assign q_push = (iss_fire0 && iss_first) || (iss_fire1 && iss2_first);
+  assign q_iter_last = (iss_fire1 && iss2_first) ? iss2_iter_last : iss_iter_last;
+
   assign o_issue = iss_fire && i_rst_n && !i_srst_clear;
   assign o_busy = sched_busy || app_busy || term_busy;
 
 `ifndef SYNTHESIS
-  // Dual issue is not built yet, so the parameter only reaches the build register
+  // Kernel and extension reads never meet, because a pair only runs after the core rows
   a_channel_ports: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst_clear)
     !(o_ch_rd0_en && o_ch_rd1_en));
 `endif

@@ -4,7 +4,8 @@ module ym_sched
   import ym_pkg::*;
   import ym_bg_pkg::*;
 #(
-  parameter int unsigned SIGN_DEPTH = 274
+  parameter int unsigned SIGN_DEPTH = 274,
+  parameter bit DUAL_ISSUE = 1'b0
 ) (
   input  logic i_clk,
   input  logic i_rst_n,
@@ -41,6 +42,19 @@ module ym_sched
   output logic [ITER_CNT_W-1:0] o_iss_iter,
   output logic o_iss_iter_max,
   output logic o_iss_early_term,
+
+  // Issue slots in use, and the second slot of a dual-issue pair
+  output logic [1:0] o_iss_act,
+  output logic [COL_W-1:0] o_iss2_col,
+  output logic o_iss2_ext,
+  output logic [ZC_W-1:0] o_iss2_shift,
+  output logic [SLOT_W-1:0] o_iss2_slot,
+  output logic [ROW_W-1:0] o_iss2_row,
+  output logic [DEG_W-1:0] o_iss2_kdeg,
+  output logic [$clog2(SIGN_DEPTH)-1:0] o_iss2_sign_addr,
+  output logic o_iss2_first,
+  output logic o_iss2_last,
+  output logic o_iss2_iter_last,
 
   // Termination
   input  logic i_flush_valid,
@@ -83,12 +97,49 @@ module ym_sched
     end
   end
 
+  localparam int unsigned COLS = BG1_COLS;
+
+  // Columns of a row as a bit map
+  function automatic logic [COLS-1:0] row_columns(input logic graph, input logic [ROW_W-1:0] row);
+    logic [COLS-1:0] map;
+    map = '0;
+    for (int i = 0; i < int'(MAX_DEG); i++) begin
+      if (i < int'(ROW_DEG[graph][row])) map[ROW_COL[graph][row][i]] = 1'b1;
+    end
+    return map;
+  endfunction
+
+  // Extension rows that share no column, by graph and row. This is the test of the package's
+  // disjoint_rows, formed from one column map per row because evaluating disjoint_rows for
+  // every row takes the linter and the simulator minutes. The maps are constant, so the
+  // table reduces to constants.
+  logic [MAX_ROWS-1:0] disjoint_map [NUM_GRAPHS][MAX_ROWS];
+
+  if (DUAL_ISSUE) begin : g_disjoint
+    logic [COLS-1:0] row_map [NUM_GRAPHS][MAX_ROWS];
+
+    for (genvar g = 0; g < int'(NUM_GRAPHS); g++) begin : g_graph
+      for (genvar r = 0; r < int'(MAX_ROWS); r++) begin : g_row
+        assign row_map[g][r] = row_columns(1'(g), ROW_W'(r));
+        for (genvar o = 0; o < int'(MAX_ROWS); o++) begin : g_other
+          localparam bit EXT = (r >= CORE_ROWS) && (o >= CORE_ROWS) && (r != o) &&
+                               (r < int'(NUM_ROWS[g])) && (o < int'(NUM_ROWS[g]));
+          assign disjoint_map[g][r][o] = EXT && ((row_map[g][r] & row_map[g][o]) == '0);
+        end
+      end
+    end
+  end else begin : g_no_pairs
+    assign disjoint_map = '{default: '0};
+  end
+
   // Next block
   logic nxt_valid_r;
   ym_dec_blk_t nxt_r;
   logic [1:0] nxt_pre;
 
-  // Generator state
+  // Generator state. A group is one layer, or under dual issue a pair of layers whose second
+  // layer (slot 1) issues one cycle behind the first, so that the two extension-column reads,
+  // first reads and last reads of a pair never meet in one cycle.
   logic gen_active_r;
   logic gen_tag_r;
   logic gen_bg2_r;
@@ -105,14 +156,24 @@ module ym_sched
   logic [POS_W-1:0] gen_pos_r;
   logic [ROW_W-1:0] gen_row_r;
   logic [DEG_W-1:0] gen_deg_r;
+  logic [ROW_W-1:0] gen_row2_r;
+  logic [DEG_W-1:0] gen_deg2_r;
+  logic gen_pair_r;
+  logic [DEG_W-1:0] gen_len_r;
+  logic [DEG_W-1:0] gen_len;
   logic [DEG_W-1:0] gen_k_r;
   logic gen_iter_first_r;
   logic gen_blk_first_r;
   logic [1:0] flush_r;
 
-  // Next layer lookahead
+  // Next group lookahead
   logic [POS_W-1:0] look_pos_r;
   logic look_none_r;
+  logic [POS_W-1:0] look2_pos;
+  logic look_pair;
+  logic [ROW_W-1:0] look_row [2];
+  logic [DEG_W-1:0] look_deg [2];
+  logic look_swap;
 
   // Pipeline stages
   logic adv;
@@ -121,50 +182,59 @@ module ym_sched
   logic iss_valid_r;
 
   typedef struct packed {
-    logic [ROW_W-1:0] row;
-    logic [DEG_W-1:0] k;
     logic bg2;
     logic [ILS_W-1:0] ils;
     logic [2:0] exp;
     logic [3:0] base;
-    logic first;
-    logic last;
     logic tag;
     logic blk_first;
     logic blk_last;
     logic iter_first;
-    logic iter_last;
     logic [ITER_CNT_W-1:0] iter;
     logic iter_max;
     logic early_term;
     logic pre;
   } circ_t;
 
+  // Fields of the circulant in each issue slot
+  typedef struct packed {
+    logic act;
+    logic [ROW_W-1:0] row;
+    logic [DEG_W-1:0] k;
+    logic first;
+    logic last;
+    logic iter_last;
+  } part_t;
+
   circ_t gen_circ;
   circ_t rom_circ_r;
   circ_t mod_circ_r;
   /* verilator lint_off UNUSEDSIGNAL */  // The table fields of a circulant are used in the earlier stages
   circ_t iss_circ_r;
+  part_t iss_part_r [2];
   /* verilator lint_on UNUSEDSIGNAL */
+  part_t gen_part [2];
+  part_t rom_part_r [2];
+  part_t mod_part_r [2];
 
-  logic [SLOT_W-1:0] rom_slot_r;
-  logic [COL_W-1:0] rom_col_r;
-  logic [ZC_W-1:0] rom_value_r;
-  logic [DEG_W-1:0] rom_kdeg_r;
-  logic [SIGN_AW-1:0] rom_sign_r;
+  logic [SLOT_W-1:0] rom_slot_r [2];
+  logic [COL_W-1:0] rom_col_r [2];
+  logic [ZC_W-1:0] rom_value_r [2];
+  logic [DEG_W-1:0] rom_kdeg_r [2];
+  logic [SIGN_AW-1:0] rom_sign_r [2];
 
-  logic [SLOT_W-1:0] mod_slot_r;
-  logic [COL_W-1:0] mod_col_r;
-  logic [ZC_W-1:0] mod_low_r;
-  logic [ZC_W-1:0] mod_rem_r;
-  logic [DEG_W-1:0] mod_kdeg_r;
-  logic [SIGN_AW-1:0] mod_sign_r;
+  logic [SLOT_W-1:0] mod_slot_r [2];
+  logic [COL_W-1:0] mod_col_r [2];
+  logic [ZC_W-1:0] mod_low_r [2];
+  logic [ZC_W-1:0] mod_rem_r [2];
+  logic [DEG_W-1:0] mod_kdeg_r [2];
+  logic [SIGN_AW-1:0] mod_sign_r [2];
 
-  logic [SLOT_W-1:0] iss_slot_r;
-  logic [COL_W-1:0] iss_col_r;
-  logic [ZC_W-1:0] iss_shift_r;
-  logic [DEG_W-1:0] iss_kdeg_r;
-  logic [SIGN_AW-1:0] iss_sign_r;
+  logic [SLOT_W-1:0] iss_slot_r [2];
+  logic [COL_W-1:0] iss_col_r [2];
+  logic [ZC_W-1:0] iss_shift_r [2];
+  logic [DEG_W-1:0] iss_kdeg_r [2];
+  logic [SIGN_AW-1:0] iss_sign_r [2];
 
   logic guard;
   logic fire;
@@ -187,7 +257,8 @@ module ym_sched
   assign o_dec_blk_ready = !nxt_valid_r && i_rst_n && !i_srst_clear;
 
   // Start a block when the generator is free or ends its block now
-  assign gen_layer_end = gen_active_r && adv && (gen_k_r == gen_deg_r - 1'b1);
+  assign gen_len = DUAL_ISSUE ? gen_len_r : gen_deg_r;
+  assign gen_layer_end = gen_active_r && adv && (gen_k_r == gen_len - 1'b1);
   assign gen_blk_end = gen_layer_end &&
                        (flush_r[gen_tag_r] || (look_none_r && (gen_iter_r == gen_limit_r)));
   assign gen_start = nxt_valid_r && (!gen_active_r || gen_blk_end) && adv;
@@ -260,6 +331,10 @@ module ym_sched
       gen_pos_r <= '0;
       gen_row_r <= '0;
       gen_deg_r <= '0;
+      gen_row2_r <= '0;
+      gen_deg2_r <= '0;
+      gen_pair_r <= 1'b0;
+      gen_len_r <= '0;
       gen_k_r <= '0;
       gen_iter_first_r <= 1'b0;
       gen_blk_first_r <= 1'b0;
@@ -272,6 +347,8 @@ module ym_sched
       gen_pos_r <= '0;
       gen_row_r <= LAYER_ROW[nxt_r.ctx.bg2][0];
       gen_deg_r <= ROW_DEG[nxt_r.ctx.bg2][LAYER_ROW[nxt_r.ctx.bg2][0]];
+      gen_pair_r <= 1'b0;
+      gen_len_r <= ROW_DEG[nxt_r.ctx.bg2][LAYER_ROW[nxt_r.ctx.bg2][0]];
       gen_k_r <= '0;
       gen_iter_first_r <= 1'b1;
       gen_blk_first_r <= 1'b1;
@@ -286,11 +363,20 @@ module ym_sched
         gen_pos_r <= '0;
         gen_row_r <= LAYER_ROW[gen_bg2_r][0];
         gen_deg_r <= ROW_DEG[gen_bg2_r][LAYER_ROW[gen_bg2_r][0]];
+        gen_pair_r <= 1'b0;
+        gen_len_r <= ROW_DEG[gen_bg2_r][LAYER_ROW[gen_bg2_r][0]];
         gen_iter_first_r <= 1'b1;
       end else begin
-        gen_pos_r <= look_pos_r;
-        gen_row_r <= LAYER_ROW[gen_bg2_r][look_pos_r];
-        gen_deg_r <= ROW_DEG[gen_bg2_r][LAYER_ROW[gen_bg2_r][look_pos_r]];
+        gen_pos_r <= look_pair ? look2_pos : look_pos_r;
+        gen_row_r <= look_swap ? look_row[1] : look_row[0];
+        gen_deg_r <= look_swap ? look_deg[1] : look_deg[0];
+        gen_row2_r <= look_swap ? look_row[0] : look_row[1];
+        gen_deg2_r <= look_swap ? look_deg[0] : look_deg[1];
+        gen_pair_r <= look_pair;
+        if (!look_pair) gen_len_r <= look_deg[0];
+        else if (look_swap) gen_len_r <= look_deg[0] + 1'b1;
+        else if (look_deg[0] > look_deg[1]) gen_len_r <= look_deg[0];
+        else gen_len_r <= look_deg[1] + 1'b1;
         gen_iter_first_r <= 1'b0;
       end
     end else if (gen_emit) begin
@@ -316,12 +402,28 @@ module ym_sched
     end
   end
 
-  // Find the next active layer position, among the core rows in a pre-iteration
+  // Find the next active layer position, among the core rows in a pre-iteration. Under dual
+  // issue the active position after it joins it when both are extension rows that share no
+  // column. Pairs are formed greedily along the active positions, because a group always
+  // starts at the first position that the previous group left.
   always_comb begin
     logic [POS_W:0] next;
-    next = next_position(gen_in_pre_r ? gen_core_r : gen_act_r, gen_pos_r);
+    logic [POS_W:0] next2;
+    logic [MAX_ROWS-1:0] map;
+    map = gen_in_pre_r ? gen_core_r : gen_act_r;
+    next = next_position(map, gen_pos_r);
     look_pos_r = next[POS_W-1:0];
     look_none_r = next[POS_W];
+    next2 = next_position(map, look_pos_r);
+    look2_pos = next2[POS_W-1:0];
+    look_row[0] = LAYER_ROW[gen_bg2_r][look_pos_r];
+    look_row[1] = LAYER_ROW[gen_bg2_r][look2_pos];
+    look_deg[0] = ROW_DEG[gen_bg2_r][look_row[0]];
+    look_deg[1] = ROW_DEG[gen_bg2_r][look_row[1]];
+    look_pair = DUAL_ISSUE && !next[POS_W] && !next2[POS_W] &&
+                disjoint_map[gen_bg2_r][look_row[0]][look_row[1]];
+    // Put the shorter row first when the pair would otherwise end both rows in one cycle
+    look_swap = look_pair && (look_deg[0] == look_deg[1] + 1'b1);
   end
 
   // Hold early-termination requests until the layer boundary
@@ -337,112 +439,163 @@ module ym_sched
   end
 
   always_comb begin
-    gen_circ.row = gen_row_r;
-    gen_circ.k = gen_k_r;
     gen_circ.bg2 = gen_bg2_r;
     gen_circ.ils = gen_ils_r;
     gen_circ.exp = gen_exp_r;
     gen_circ.base = gen_base_r;
-    gen_circ.first = (gen_k_r == '0);
-    gen_circ.last = (gen_k_r == gen_deg_r - 1'b1);
     gen_circ.tag = gen_tag_r;
     gen_circ.blk_first = gen_blk_first_r;
     gen_circ.blk_last = gen_blk_end;
     gen_circ.iter_first = gen_iter_first_r;
-    gen_circ.iter_last = look_none_r;
     gen_circ.iter = gen_iter_r;
     gen_circ.iter_max = (gen_iter_r == gen_limit_r);
     gen_circ.early_term = gen_et_r;
     gen_circ.pre = gen_in_pre_r;
+
+    // The first slot runs the layer alone or the first layer of a pair
+    gen_part[0].act = !DUAL_ISSUE || (gen_k_r < gen_deg_r);
+    gen_part[0].row = gen_row_r;
+    gen_part[0].k = gen_part[0].act ? gen_k_r : '0;
+    gen_part[0].first = (gen_k_r == '0);
+    gen_part[0].last = (gen_k_r == gen_deg_r - 1'b1);
+    gen_part[0].iter_last = look_none_r && !gen_pair_r;
+
+    // The second slot trails the first by one cycle
+    gen_part[1].act = DUAL_ISSUE && gen_pair_r && (gen_k_r != '0) && (gen_k_r <= gen_deg2_r);
+    gen_part[1].row = gen_row2_r;
+    gen_part[1].k = gen_part[1].act ? gen_k_r - 1'b1 : '0;
+    gen_part[1].first = (gen_k_r == DEG_W'(1));
+    gen_part[1].last = (gen_k_r == gen_deg2_r);
+    gen_part[1].iter_last = look_none_r;
   end
 
-  // Stage 1: read the base-graph tables
+  // Pipeline valid bits and shared fields
   always_ff @(posedge i_clk) begin
     if (rst) begin
       rom_valid_r <= 1'b0;
-    end else if (adv) begin
-      rom_valid_r <= gen_emit;
-    end
-    if (adv) begin
-      rom_circ_r <= gen_circ;
-      rom_slot_r <= READ_SLOT[gen_bg2_r][gen_row_r][gen_k_r];
-      rom_col_r <= read_col[gen_bg2_r][gen_row_r][gen_k_r];
-      rom_value_r <= read_value[gen_bg2_r][gen_ils_r][gen_row_r][gen_k_r];
-      rom_kdeg_r <= ROW_KERNEL_DEG[gen_bg2_r][gen_row_r];
-      rom_sign_r <= read_sign[gen_bg2_r][gen_row_r][gen_k_r];
-    end
-  end
-
-  // Stage 2: upper half of the shift reduction, V >> j mod a
-  always_ff @(posedge i_clk) begin
-    if (rst) begin
       mod_valid_r <= 1'b0;
-    end else if (adv) begin
-      mod_valid_r <= rom_valid_r;
-    end
-    if (adv) begin
-      logic [ZC_W-1:0] rem;
-      rem = rom_value_r >> rom_circ_r.exp;
-      for (int k = 7; k >= 4; k--) begin
-        if ({2'b00, rem} >= (11'(rom_circ_r.base) << k)) rem = rem - ZC_W'(11'(rom_circ_r.base) << k);
-      end
-      mod_circ_r <= rom_circ_r;
-      mod_slot_r <= rom_slot_r;
-      mod_col_r <= rom_col_r;
-      mod_rem_r <= rem;
-      mod_low_r <= rom_value_r & ZC_W'((1 << rom_circ_r.exp) - 1);
-      mod_kdeg_r <= rom_kdeg_r;
-      mod_sign_r <= rom_sign_r;
-    end
-  end
-
-  // Stage 3: lower half and recombination into the issue register
-  always_ff @(posedge i_clk) begin
-    if (rst) begin
       iss_valid_r <= 1'b0;
     end else if (adv) begin
+      rom_valid_r <= gen_emit;
+      mod_valid_r <= rom_valid_r;
       iss_valid_r <= mod_valid_r;
     end
     if (adv) begin
-      logic [ZC_W-1:0] rem;
-      rem = mod_rem_r;
-      for (int k = 3; k >= 0; k--) begin
-        if ({2'b00, rem} >= (11'(mod_circ_r.base) << k)) rem = rem - ZC_W'(11'(mod_circ_r.base) << k);
-      end
+      rom_circ_r <= gen_circ;
+      mod_circ_r <= rom_circ_r;
       iss_circ_r <= mod_circ_r;
-      iss_slot_r <= mod_slot_r;
-      iss_col_r <= mod_col_r;
-      iss_shift_r <= (rem << mod_circ_r.exp) | mod_low_r;
-      iss_kdeg_r <= mod_kdeg_r;
-      iss_sign_r <= mod_sign_r;
+    end
+  end
+
+  for (genvar s = 0; s < 2; s++) begin : g_slot
+    if ((s == 0) || DUAL_ISSUE) begin : g_on
+      // Stage 1: read the base-graph tables
+      always_ff @(posedge i_clk) begin
+        if (adv) begin
+          rom_part_r[s] <= gen_part[s];
+          rom_slot_r[s] <= READ_SLOT[gen_bg2_r][gen_part[s].row][gen_part[s].k];
+          rom_col_r[s] <= read_col[gen_bg2_r][gen_part[s].row][gen_part[s].k];
+          rom_value_r[s] <= read_value[gen_bg2_r][gen_ils_r][gen_part[s].row][gen_part[s].k];
+          rom_kdeg_r[s] <= ROW_KERNEL_DEG[gen_bg2_r][gen_part[s].row];
+          rom_sign_r[s] <= read_sign[gen_bg2_r][gen_part[s].row][gen_part[s].k];
+        end
+      end
+
+      // Stage 2: upper half of the shift reduction, V >> j mod a
+      always_ff @(posedge i_clk) begin
+        if (adv) begin
+          logic [ZC_W-1:0] rem;
+          rem = rom_value_r[s] >> rom_circ_r.exp;
+          for (int k = 7; k >= 4; k--) begin
+            if ({2'b00, rem} >= (11'(rom_circ_r.base) << k)) rem = rem - ZC_W'(11'(rom_circ_r.base) << k);
+          end
+          mod_part_r[s] <= rom_part_r[s];
+          mod_slot_r[s] <= rom_slot_r[s];
+          mod_col_r[s] <= rom_col_r[s];
+          mod_rem_r[s] <= rem;
+          mod_low_r[s] <= rom_value_r[s] & ZC_W'((1 << rom_circ_r.exp) - 1);
+          mod_kdeg_r[s] <= rom_kdeg_r[s];
+          mod_sign_r[s] <= rom_sign_r[s];
+        end
+      end
+
+      // Stage 3: lower half and recombination into the issue register
+      always_ff @(posedge i_clk) begin
+        if (adv) begin
+          logic [ZC_W-1:0] rem;
+          rem = mod_rem_r[s];
+          for (int k = 3; k >= 0; k--) begin
+            if ({2'b00, rem} >= (11'(mod_circ_r.base) << k)) rem = rem - ZC_W'(11'(mod_circ_r.base) << k);
+          end
+          iss_part_r[s] <= mod_part_r[s];
+          iss_slot_r[s] <= mod_slot_r[s];
+          iss_col_r[s] <= mod_col_r[s];
+          iss_shift_r[s] <= (rem << mod_circ_r.exp) | mod_low_r[s];
+          iss_kdeg_r[s] <= mod_kdeg_r[s];
+          iss_sign_r[s] <= mod_sign_r[s];
+        end
+      end
+    end else begin : g_off
+      assign rom_part_r[s] = '0;
+      assign rom_slot_r[s] = '0;
+      assign rom_col_r[s] = '0;
+      assign rom_value_r[s] = '0;
+      assign rom_kdeg_r[s] = '0;
+      assign rom_sign_r[s] = '0;
+      assign mod_part_r[s] = '0;
+      assign mod_slot_r[s] = '0;
+      assign mod_col_r[s] = '0;
+      assign mod_rem_r[s] = '0;
+      assign mod_low_r[s] = '0;
+      assign mod_kdeg_r[s] = '0;
+      assign mod_sign_r[s] = '0;
+      assign iss_part_r[s] = '0;
+      assign iss_slot_r[s] = '0;
+      assign iss_col_r[s] = '0;
+      assign iss_shift_r[s] = '0;
+      assign iss_kdeg_r[s] = '0;
+      assign iss_sign_r[s] = '0;
     end
   end
 
   // Hold the first iteration's last layer until the previous result is handed off
-  assign guard = iss_circ_r.first && iss_circ_r.iter_last && (iss_circ_r.iter == ITER_CNT_W'(1)) &&
-                 !i_handed_off[!iss_circ_r.tag];
+  assign guard = ((iss_part_r[0].act && iss_part_r[0].first && iss_part_r[0].iter_last) ||
+                  (iss_part_r[1].act && iss_part_r[1].first && iss_part_r[1].iter_last)) &&
+                 (iss_circ_r.iter == ITER_CNT_W'(1)) && !i_handed_off[!iss_circ_r.tag];
 
   assign o_iss_valid = iss_valid_r && !guard;
   assign fire = o_iss_valid && !i_iss_stall;
   assign adv = !iss_valid_r || fire;
 
   assign o_iss_fire = fire;
-  assign o_iss_col = iss_col_r;
-  assign o_iss_ext = (iss_col_r >= NUM_KERNEL_COLS[iss_circ_r.bg2]);
-  assign o_iss_shift = iss_shift_r;
-  assign o_iss_slot = iss_slot_r;
-  assign o_iss_row = iss_circ_r.row;
-  assign o_iss_kdeg = iss_kdeg_r;
-  assign o_iss_sign_addr = iss_sign_r;
-  assign o_iss_first = iss_circ_r.first;
-  assign o_iss_last = iss_circ_r.last;
+  assign o_iss_act = {iss_part_r[1].act, iss_part_r[0].act};
+  assign o_iss_col = iss_col_r[0];
+  assign o_iss_ext = (iss_col_r[0] >= NUM_KERNEL_COLS[iss_circ_r.bg2]);
+  assign o_iss_shift = iss_shift_r[0];
+  assign o_iss_slot = iss_slot_r[0];
+  assign o_iss_row = iss_part_r[0].row;
+  assign o_iss_kdeg = iss_kdeg_r[0];
+  assign o_iss_sign_addr = iss_sign_r[0];
+  assign o_iss_first = iss_part_r[0].first;
+  assign o_iss_last = iss_part_r[0].last;
   assign o_iss_tag = iss_circ_r.tag;
   assign o_iss_blk_first = iss_circ_r.blk_first;
   assign o_iss_iter_first = iss_circ_r.iter_first;
-  assign o_iss_iter_last = iss_circ_r.iter_last;
+  assign o_iss_iter_last = iss_part_r[0].iter_last;
   assign o_iss_iter = iss_circ_r.iter;
   assign o_iss_iter_max = iss_circ_r.iter_max;
   assign o_iss_early_term = iss_circ_r.early_term;
+
+  assign o_iss2_col = iss_col_r[1];
+  assign o_iss2_ext = (iss_col_r[1] >= NUM_KERNEL_COLS[iss_circ_r.bg2]);
+  assign o_iss2_shift = iss_shift_r[1];
+  assign o_iss2_slot = iss_slot_r[1];
+  assign o_iss2_row = iss_part_r[1].row;
+  assign o_iss2_kdeg = iss_kdeg_r[1];
+  assign o_iss2_sign_addr = iss_sign_r[1];
+  assign o_iss2_first = iss_part_r[1].first;
+  assign o_iss2_last = iss_part_r[1].last;
+  assign o_iss2_iter_last = iss_part_r[1].iter_last;
 
   assign o_blk_start = gen_start;
   assign o_blk_start_tag = !gen_tag_r;
@@ -481,12 +634,25 @@ module ym_sched
   a_pre_first: assert property (@(posedge i_clk) disable iff (rst)
     gen_active_r && gen_in_pre_r |-> (gen_iter_r <= ITER_CNT_W'(gen_pre_r)));
   a_pre_core: assert property (@(posedge i_clk) disable iff (rst)
-    fire && iss_circ_r.pre |-> (o_iss_row < ROW_W'(CORE_ROWS)));
+    fire && iss_circ_r.pre |-> (o_iss_row < ROW_W'(CORE_ROWS)) && !o_iss_act[1]);
   // The issue register holds while stalled
   a_iss_hold: assert property (@(posedge i_clk) disable iff (rst)
-    o_iss_valid && i_iss_stall |=> iss_valid_r && $stable(iss_col_r) && $stable(iss_shift_r));
+    o_iss_valid && i_iss_stall |=> iss_valid_r && $stable(o_iss_col) && $stable(o_iss_shift));
   a_shift_range: assert property (@(posedge i_clk) disable iff (rst)
-    iss_valid_r |-> (iss_shift_r < ctx_r[iss_circ_r.tag].zc));
+    iss_valid_r && iss_part_r[0].act |-> (iss_shift_r[0] < ctx_r[iss_circ_r.tag].zc));
+  // A group issues at least one circulant, and the slots of a pair never start, end or read
+  // an extension column in the same cycle
+  a_group_act: assert property (@(posedge i_clk) disable iff (rst)
+    iss_valid_r |-> (|o_iss_act));
+  a_pair_apart: assert property (@(posedge i_clk) disable iff (rst)
+    iss_valid_r && (&o_iss_act) |-> !(o_iss_first && o_iss2_first) && !(o_iss_last && o_iss2_last) &&
+                                    !(o_iss_ext && o_iss2_ext));
+  a_pair_rows: assert property (@(posedge i_clk) disable iff (rst)
+    iss_valid_r && o_iss_act[1] |-> (o_iss_row >= ROW_W'(CORE_ROWS)) &&
+                                    (o_iss2_row >= ROW_W'(CORE_ROWS)) &&
+                                    rows_disjoint(iss_circ_r.bg2, o_iss_row, o_iss2_row));
+  a_shift_range2: assert property (@(posedge i_clk) disable iff (rst)
+    iss_valid_r && iss_part_r[1].act |-> (iss_shift_r[1] < ctx_r[iss_circ_r.tag].zc));
 `endif
 
 endmodule

@@ -1,6 +1,9 @@
 // Decoder core unit testbench
 
-module ym_dec_tb;
+module ym_dec_tb #(
+  parameter bit DUAL_ISSUE = 1'b0,
+  parameter string NAME = "ym_dec"
+);
   import ym_pkg::*;
 
   localparam int unsigned Z_MAX = 384;
@@ -42,7 +45,7 @@ module ym_dec_tb;
 
   ym_dec #(
     .Z_MAX(Z_MAX),
-    .DUAL_ISSUE(1'b0)
+    .DUAL_ISSUE(DUAL_ISSUE)
   ) u_dut (
     .i_clk(clk),
     .i_rst_n(rst_n),
@@ -136,6 +139,7 @@ module ym_dec_tb;
   int released = 0;
   longint issued = 0;
   longint stalled = 0;
+  longint paired = 0;
   longint iterations = 0;
   longint release_cycle [MAX_BLOCKS];
   bit measure = 1'b0;
@@ -301,6 +305,7 @@ module ym_dec_tb;
     dec_col_ready <= ($urandom_range(99) >= backpressure);
 
     if (issue) issued++;
+    if (issue && u_dut.iss_fire1) paired++;
     if (stall) stalled++;
     if (iter_done) iterations++;
   end
@@ -372,7 +377,12 @@ module ym_dec_tb;
       $error("%0d of %0d blocks decoded", results, num_blocks);
       errors++;
     end
-    $display("issued %0d circulants, %0d stall cycles", issued, stalled);
+    $display("%0d issue cycles, %0d of them with a second circulant, %0d stall cycles", issued, paired,
+             stalled);
+    if (DUAL_ISSUE && (paired == 0)) begin
+      $error("no pair was issued in the dual-issue build");
+      errors++;
+    end
     $display("PERF throughput case: %0d cycles for block 1 (core rows and row 4, 6 iterations)",
              release_cycle[1] - release_cycle[0]);
     $display("PERF every BG1 row active: %0.1f cycles per iteration (2 iterations, limit %0.1f)",
@@ -472,7 +482,7 @@ module ym_dec_tb;
     end
     $display("%0d results checked, %0d iterations reported", results, iterations);
     if (errors != 0) $fatal(1, "FAIL ym_dec: %0d errors", errors);
-    $display("PASS ym_dec");
+    $display("PASS %s", NAME);
     $finish;
   end
 

@@ -32,6 +32,8 @@ decoded transport block and a completion entry back to host memory.
   storage (`HARQ_COMPAND`).
 - Layered min-sum decoder (normalized 0.75 or offset, per job) with the
   kernel and the extension rows split, pruning of inactive extension rows,
+  dual issue of extension-row pairs that share no column (`DUAL_ISSUE`),
+  pre-iterations of the core rows when the kernel is final,
   read-after-write scoreboard with bypass, two write lanes, and early
   termination on row parity, hard-decision changes and the block CRC.
 - Transport-block assembly with CRC24A or CRC16, AXI4 write-out that never
@@ -63,6 +65,7 @@ simulation and equivalence tools are in `tools/` (see `tools/README.rst`).
 |---|---|---|---|
 | Sustained cycles per code block, throughput condition | at most 704 | 504 | `make test` (`top-throughput`) |
 | Cycles per iteration, every BG1 extension row active, single issue | at most 355.6 | 334.0 | `make test` (`unit-ym_dec`) |
+| Cycles per iteration, every BG1 extension row active, dual issue | (no target) | 309.0 | `make test` (`unit-ym_dec_dual`) |
 | Top-level cases against the reference model | all pass | 41 of 41 | `make test` |
 | Planted faults caught | 30, at most 2 waived | 28 killed, 2 waived | `make mutants` |
 | Line and branch coverage of the RTL | 90% each | 97.7% lines, 97.3% branches | `make coverage` |
@@ -74,9 +77,9 @@ simulation and equivalence tools are in `tools/` (see `tools/README.rst`).
 
 ## Known issues
 
-- Dual issue is not built. `DUAL_ISSUE` is accepted and reported in the
-  `BUILD` register, but the decoder always issues one circulant per cycle.
-  The pair function of `ym_bg_pkg` is not used yet.
+- Dual issue gains less than it could: 309 cycles per iteration against 334
+  single issue, because the layer order was searched for single issue. The
+  pair search in ym_sched has not been through synthesis.
 - Kernel early start runs the pre-iterations with the right results, but
   only after the whole block is in the channel buffer, so it saves no time
   yet.
