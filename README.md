@@ -95,6 +95,9 @@ simulation and equivalence tools are in `tools/` (see `tools/README.rst`).
   equivalence check of every block and the top-level test on the
   synthesized netlist are not done.
 - Two mutants are waived as unobservable at the ports (`dv/mutants/waivers.tsv`).
+- The RTL has not been run through the Verible formatter. A formatting pass
+  moves lines that the mutant table and the coverage waivers name, so it has
+  to update both in the same change.
 - Coverage counts no branch that ends in `return` (a Verilator limit), so
   the saturation branches of scaling, accumulation and the CNU are only
   seen through the tests, and only the default build is measured.
