@@ -10,10 +10,12 @@ $(SIM) sim $(SIM_FLAGS) -f $(1) --top $(2) --seed $(SIM_SEED) $(4) > $(3) 2>&1; 
   status=$$?; tail -n 3 $(3); exit $$status
 endef
 
-# Structural checks of the whole design: no latch, loop, undriven or multiply driven net
+# Structural checks of the whole design: no latch, loop, undriven or multiply driven net.
+# $(call elab_run,FILELIST,MODEL_FILELIST,LOG,PARAMETERS) with PARAMETERS as NAME=VALUE words
 ELAB_TOOL ?= gatesyn
 define elab_run
-$(ELAB_TOOL) lint --top ym_top --rules chip --no-latches $(2) -f $(1) > $(3) 2>&1; \
+$(ELAB_TOOL) lint --top ym_top --rules chip --no-latches \
+  $(foreach m,$(shell cat $(2)),--ours $(m)) $(foreach p,$(4),-G $(p)) -f $(1) > $(3) 2>&1; \
   status=$$?; tail -n 5 $(3); exit $$status
 endef
 
