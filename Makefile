@@ -33,7 +33,10 @@ lint:
 # Structural elaboration of the whole design
 elab:
 	@mkdir -p $(BUILD)/elab
-	$(call elab_run,$(RTL_F),$(foreach m,$(shell cat $(MODELS_F)),--ours $(m)),$(BUILD)/elab/elab.log)
+	@echo "elab: default build"
+	$(call elab_run,$(RTL_F),$(MODELS_F),$(BUILD)/elab/elab.log,)
+	@echo "elab: all-out build"
+	$(call elab_run,$(RTL_F),$(MODELS_F),$(BUILD)/elab/elab_allout.log,DUAL_ISSUE=0 HARQ_COMPAND=0)
 
 # Unit testbenches
 test-unit: $(addprefix $(RESULTS)/unit-,$(UNIT_TBS))

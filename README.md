@@ -51,7 +51,7 @@ simulation and equivalence tools are in `tools/` (see `tools/README.rst`).
 | Target | What it runs | In `make ci` |
 |---|---|---|
 | `make lint` | Verilator `-Wall` and slang on the default and the all-out build | yes |
-| `make elab` | structural elaboration of the whole design: no latch, loop, undriven or multiply driven net | yes |
+| `make elab` | structural elaboration of the default and the all-out build: no latch, loop, undriven or multiply driven net | yes |
 | `make formal` | SymbiYosys proofs at `Z_MAX` 16 (`formal/README.rst`) | yes |
 | `make mutants` | the 30 planted faults of `dv/mutants/mutants.tsv`, each against its test | yes |
 | `make test` | reference-model tests, unit testbenches, and every top-level case of `dv/tests/cases/` against the reference model, from a random start state | yes |
