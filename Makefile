@@ -8,6 +8,7 @@ JOBS ?= $(shell nproc)
 include tools/flow.mk
 include tools/synth.mk
 include dv/coverage.mk
+include dv/bler/bler.mk
 
 RTL_F := rtl/ym.f
 MODELS_F := rtl/lib/macros/models.f

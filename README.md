@@ -57,6 +57,7 @@ simulation and equivalence tools are in `tools/` (see `tools/README.rst`).
 | `make test` | reference-model tests, unit testbenches, and every top-level case of `dv/tests/cases/` against the reference model, from a random start state | yes |
 | `make coverage` | line and branch coverage of the RTL in Verilator over the top-level cases | yes |
 | `make model` | Murphi models of the HARQ buffer protocol (needs the `rumur` package) | no |
+| `make bler` | error rate of the model against floating-point layered belief propagation (`dv/bler/README.rst`) | no |
 | `make synth`, `make pnr`, `make resetx` | synthesis at `Z_MAX` 384, layout at `Z_MAX` 96, reset from X on the netlist (`syn/README.rst`) | no |
 
 ## Results
@@ -73,6 +74,8 @@ simulation and equivalence tools are in `tools/` (see `tools/README.rst`).
 | HARQ protocol models | no error | no error | `make model` |
 | HARQ combine rate at 120-cycle latency | about 158 cycles per block (budget) | 182.4 | `make test` (`unit-ym_harq`) |
 | Soft-buffer fill and drain, E 9600 | about 310 cycles per block (budget) | 326 | `make test` (`unit-ym_ingress`) |
+| Error rate: model against floating-point layered BP at BLER 10%, BG1 Zc 384 rate 0.50 | at most 0.3 dB | 0.255 dB | `make bler` |
+| Error rate: same, BG2 Zc 64 rate 0.32 | at most 0.3 dB | 0.322 dB (miss) | `make bler` |
 | Layout of ym_front at `Z_MAX` 96 | routed, no DRC, no negative slack, equivalent | passes, setup +420.9 ps, hold +22.8 ps | `make pnr PNR_BLOCKS=ym_front` |
 
 ## Known issues
@@ -83,8 +86,12 @@ simulation and equivalence tools are in `tools/` (see `tools/README.rst`).
 - Kernel early start runs the pre-iterations with the right results, but
   only after the whole block is in the channel buffer, so it saves no time
   yet.
-- The error-rate target (the model within 0.3 dB of floating-point layered
-  belief propagation) has not been measured.
+- The error-rate target is missed for BG2 at Zc 64: the model is 0.322 dB
+  from floating-point layered belief propagation at a block error rate of
+  10 percent, against 0.3 dB (8 iterations, QPSK on AWGN). BG1 at Zc 384
+  meets it at 0.255 dB. In the same run offset min-sum with an offset of 2
+  came to 0.250 dB for BG2, so the normalized mode's fixed factor is the
+  main cost there.
 - The HARQ combine takes 182.4 cycles per block and the soft-buffer fill
   and drain 326, against the architecture's budget lines of about 158 and
   310. The 704-cycle block target is still met.
