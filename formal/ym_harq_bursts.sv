@@ -211,17 +211,17 @@ module ym_harq_bursts
   logic [CB_COLS-1:0] rx_map_held_r;
 
   assign tb_used = '{
-    desc_err: i_tb_harq.desc_err,
-    harq_en: i_tb_harq.job.harq_en,
-    compand: i_tb_harq.job.compand,
-    bg2: i_tb_harq.job.bg2,
-    ndi: i_tb_harq.job.ndi,
-    harq_flush: i_tb_harq.job.harq_flush,
-    num_cb: i_tb_harq.num_cb,
-    zc: i_tb_harq.zc,
-    tag: i_tb_harq.job.tag,
-    harq_addr: i_tb_harq.job.harq_addr
-  };
+          desc_err: i_tb_harq.desc_err,
+          harq_en: i_tb_harq.job.harq_en,
+          compand: i_tb_harq.job.compand,
+          bg2: i_tb_harq.job.bg2,
+          ndi: i_tb_harq.job.ndi,
+          harq_flush: i_tb_harq.job.harq_flush,
+          num_cb: i_tb_harq.num_cb,
+          zc: i_tb_harq.zc,
+          tag: i_tb_harq.job.tag,
+          harq_addr: i_tb_harq.job.harq_addr
+      };
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || srst_clear) begin
@@ -340,8 +340,7 @@ module ym_harq_bursts
   end
 
   // Memory: a response only after its address and last data beat
-  assume property (@(posedge i_clk) !i_m_axi_harq_bvalid
-    || (aw_open_r != '0 && wl_open_r != '0));
+  assume property (@(posedge i_clk) !i_m_axi_harq_bvalid || (aw_open_r != '0 && wl_open_r != '0));
 
   // Read bursts in address order with their lengths
   logic [CNT_W-1:0] ar_open_r;
@@ -463,18 +462,23 @@ module ym_harq_bursts
   assign head_wr_open = tb_wr_open_r[0];
 
   // Bursts outstanding per direction
-  a_rd_bursts: assert property (@(posedge i_clk) !armed_r || ar_open_r <= CNT_W'(MAX_OUT));
-  a_wr_bursts: assert property (@(posedge i_clk) !armed_r || aw_open_r <= CNT_W'(MAX_OUT));
+  a_rd_bursts:
+  assert property (@(posedge i_clk) !armed_r || ar_open_r <= CNT_W'(MAX_OUT));
+  a_wr_bursts :
+  assert property (@(posedge i_clk) !armed_r || aw_open_r <= CNT_W'(MAX_OUT));
 
   // Every burst lands in the buffer of a transport block still in the unit
-  a_write_owned: assert property (@(posedge i_clk) !CHECK_DONE || !armed_r || !i_rst_n || !awvalid || aw_owned);
+  a_write_owned :
+  assert property (@(posedge i_clk) !CHECK_DONE || !armed_r || !i_rst_n || !awvalid || aw_owned);
 
   // harq_done reports the oldest block, and only once its writes are answered
-  a_tb_room: assert property (@(posedge i_clk) !CHECK_DONE || !armed_r || !tb_take
-    || tb_count_r < CNT_W'(SLOTS));
-  a_done_order: assert property (@(posedge i_clk) !CHECK_DONE || !armed_r || !harq_done_valid
+  a_tb_room :
+  assert property (@(posedge i_clk) !CHECK_DONE || !armed_r || !tb_take || tb_count_r < CNT_W'(SLOTS));
+  a_done_order :
+  assert property (@(posedge i_clk) !CHECK_DONE || !armed_r || !harq_done_valid
     || (tb_count_r != '0 && harq_done.tag == head_tag));
-  a_done_after_writes: assert property (@(posedge i_clk) !CHECK_DONE || !armed_r || !harq_done_valid
+  a_done_after_writes :
+  assert property (@(posedge i_clk) !CHECK_DONE || !armed_r || !harq_done_valid
     || (head_wr_open == '0 && !(awvalid && aw_owned && aw_owner == head_seq)));
 
   // Invariants that make the proof inductive
@@ -506,17 +510,17 @@ module ym_harq_bursts
 
   assign slot_valid = u_dut.valid_r;
   assign slot_harq = u_dut.harq_en_r & ~u_dut.desc_err_r;
-  assign slot_cmb_done = u_dut.cmb_done_r;
-  assign slot_hdr_done = u_dut.hdr_done_r;
+  assign slot_cmb_done = u_dut.u_seq.cmb_done_r;
+  assign slot_hdr_done = u_dut.u_hdr_rd.hdr_done_r;
   assign slot_settled = u_dut.settled_r;
-  assign done_ptr = u_dut.done_ptr_r;
+  assign done_ptr = u_dut.u_commit.done_ptr_r;
   assign alloc_ptr = u_dut.alloc_ptr_r;
 
   for (genvar g = 0; g < 2; g++) begin : g_slot
-    assign slot_pend[g] = 16'(u_dut.pend_r[g]);
-    assign slot_fin_out[g] = 4'(u_dut.fin_out_r[g]);
-    assign slot_upd[g] = u_dut.upd_r[g];
-    assign slot_hdr_issued[g] = u_dut.hdr_issued_r[g];
+    assign slot_pend[g] = 16'(u_dut.u_commit.pend_r[g]);
+    assign slot_fin_out[g] = 4'(u_dut.u_commit.fin_out_r[g]);
+    assign slot_upd[g] = u_dut.u_commit.upd_r[g];
+    assign slot_hdr_issued[g] = u_dut.u_hdr_rd.hdr_issued_r[g];
     assign slot_hdr_beats[g] = u_dut.hdr_beats_r[g];
     assign slot_tag[g] = u_dut.tag_r[g];
     assign slot_base[g] = u_dut.hbase_r[g];
@@ -540,7 +544,7 @@ module ym_harq_bursts
   logic [1:0][3:0] awq_cnt;
   logic [2:0] rk_count;
 
-  assign bk_count = 4'(u_dut.u_resp_kind.count_r);
+  assign bk_count = 4'(u_dut.u_axi.u_resp_kind.count_r);
   assign awq_count = 4'(u_dut.u_wr.u_aw_fifo.count_r);
 
   logic bk_kind_bad;
@@ -554,7 +558,7 @@ module ym_harq_bursts
       awq_cnt[g] = '0;
     end
     for (int i = 0; i < MAX_OUT; i++) begin
-      bk_entry[i] = u_dut.u_resp_kind.mem_r[3'(u_dut.u_resp_kind.rd_ptr_r + 3'(i))];
+      bk_entry[i] = u_dut.u_axi.u_resp_kind.mem_r[3'(u_dut.u_axi.u_resp_kind.rd_ptr_r + 3'(i))];
       aw_entry[i] = {1'b0, u_dut.u_wr.u_aw_fifo.mem_r[3'(u_dut.u_wr.u_aw_fifo.rd_ptr_r + 3'(i))][0], 1'b0};
       if (4'(i) < bk_count) begin
         if (bk_entry[i][2:1] == 2'd3) bk_kind_bad = 1'b1;
@@ -595,28 +599,33 @@ module ym_harq_bursts
 
   assign bk_tail = bk_entry[3'(aw_open_r)];
   logic [1:0] rk_head;
-  assign rk_head = u_dut.u_read_kind.mem_r[u_dut.u_read_kind.rd_ptr_r];
-  assign rk_tail = u_dut.u_read_kind.mem_r[3'(u_dut.u_read_kind.rd_ptr_r + 3'(ar_open_r))];
+  assign rk_head = u_dut.u_axi.u_read_kind.mem_r[u_dut.u_axi.u_read_kind.rd_ptr_r];
+  assign rk_tail = u_dut.u_axi.u_read_kind.mem_r[3'(u_dut.u_axi.u_read_kind.rd_ptr_r + 3'(ar_open_r))];
 
   // Soft reset
-  a_srst_state: assert property (@(posedge i_clk) !armed_r
+  a_srst_state:
+  assert property (@(posedge i_clk) !armed_r
     || (u_srst.quiesce_r == (2'(u_srst.state_r) != SRST_IDLE)
         && u_srst.clear_r == (2'(u_srst.state_r) == SRST_CLEAR)));
-  a_srst_idle: assert property (@(posedge i_clk) !armed_r || 2'(u_srst.state_r) != SRST_CLEAR
-    || (u_dut.rd_out_r == '0 && u_dut.wr_out_r == '0 && wl_open_r == '0));
+  a_srst_idle :
+  assert property (@(posedge i_clk) !armed_r || 2'(u_srst.state_r) != SRST_CLEAR
+    || (u_dut.u_axi.rd_out_r == '0 && u_dut.u_axi.wr_out_r == '0 && wl_open_r == '0));
 
   // Burst counts
-  a_rd_count: assert property (@(posedge i_clk) !armed_r
-    || (32'(u_dut.rd_out_r) == 32'(ar_open_r) + 32'(u_dut.ar_valid_r)
-        && u_dut.rd_out_r <= 4'(MAX_OUT) && 4'(u_dut.u_read_kind.count_r) == u_dut.rd_out_r
-        && u_dut.u_read_kind.wr_ptr_r == 3'(u_dut.u_read_kind.rd_ptr_r + 3'(u_dut.rd_out_r))
+  a_rd_count :
+  assert property (@(posedge i_clk) !armed_r
+    || (32'(u_dut.u_axi.rd_out_r) == 32'(ar_open_r) + 32'(u_dut.u_axi.ar_valid_r)
+        && u_dut.u_axi.rd_out_r <= 4'(MAX_OUT) && 4'(u_dut.u_axi.u_read_kind.count_r) == u_dut.u_axi.rd_out_r
+        && u_dut.u_axi.u_read_kind.wr_ptr_r == 3'(u_dut.u_axi.u_read_kind.rd_ptr_r + 3'(u_dut.u_axi.rd_out_r))
         && ar_wr_r == 3'(ar_rd_r + 3'(ar_open_r)) && (ar_open_r != '0 || r_beat_r == '0)));
-  a_wr_count: assert property (@(posedge i_clk) !armed_r
-    || (32'(u_dut.wr_out_r) == 32'(aw_open_r) + 32'(u_dut.aw_valid_r)
-        && u_dut.wr_out_r <= 4'(MAX_OUT) && bk_count == u_dut.wr_out_r
-        && u_dut.u_resp_kind.wr_ptr_r == 3'(u_dut.u_resp_kind.rd_ptr_r + 3'(bk_count))
+  a_wr_count :
+  assert property (@(posedge i_clk) !armed_r
+    || (32'(u_dut.u_axi.wr_out_r) == 32'(aw_open_r) + 32'(u_dut.u_axi.aw_valid_r)
+        && u_dut.u_axi.wr_out_r <= 4'(MAX_OUT) && bk_count == u_dut.u_axi.wr_out_r
+        && u_dut.u_axi.u_resp_kind.wr_ptr_r == 3'(u_dut.u_axi.u_resp_kind.rd_ptr_r + 3'(bk_count))
         && aw_wr_r == 3'(aw_rd_r + 3'(aw_open_r))));
-  a_awq_ptr: assert property (@(posedge i_clk) !CHECK_DONE || !armed_r
+  a_awq_ptr :
+  assert property (@(posedge i_clk) !CHECK_DONE || !armed_r
     || (awq_count <= 4'd8
         && u_dut.u_wr.u_aw_fifo.wr_ptr_r == 3'(u_dut.u_wr.u_aw_fifo.rd_ptr_r + 3'(awq_count))));
 
@@ -634,25 +643,27 @@ module ym_harq_bursts
     out_last_cnt = '0;
     for (int i = 0; i < 16; i++) begin
       logic [14:0] entry;
-      entry = u_dut.u_wr.u_wq_fifo.mem_r[4'(u_dut.u_wr.u_wq_fifo.rd_ptr_r + 4'(i))];
+      entry = u_dut.u_wr.u_wq_fifo.mem_r[4'(u_dut.u_wr.u_wq_fifo.rd_ptr_r+4'(i))];
       if (5'(i) < wq_count && !entry[13]) wq_data_cnt += 1'b1;
     end
     for (int i = 0; i < 4; i++) begin
       logic [AXI_DATA_W:0] beat;
-      beat = u_dut.u_wr.u_out_fifo.mem_r[2'(u_dut.u_wr.u_out_fifo.rd_ptr_r + 2'(i))];
+      beat = u_dut.u_wr.u_out_fifo.mem_r[2'(u_dut.u_wr.u_out_fifo.rd_ptr_r+2'(i))];
       if (3'(i) < out_count && beat[AXI_DATA_W]) out_last_cnt += 1'b1;
     end
   end
 
-  a_w_pending: assert property (@(posedge i_clk) !armed_r
-    || (32'(u_dut.wr_out_r) == 32'(wl_open_r) + 32'(wq_data_cnt) + 32'(out_last_cnt)
+  a_w_pending :
+  assert property (@(posedge i_clk) !armed_r
+    || (32'(u_dut.u_axi.wr_out_r) == 32'(wl_open_r) + 32'(wq_data_cnt) + 32'(out_last_cnt)
                                + 32'(u_dut.u_wr.rd_inflight_r && u_dut.u_wr.rd_last_r)
         && wq_count <= 5'd16 && 32'(out_count) + 32'(u_dut.u_wr.rd_inflight_r) <= 4
         && u_dut.u_wr.u_wq_fifo.wr_ptr_r == 4'(u_dut.u_wr.u_wq_fifo.rd_ptr_r + 4'(wq_count))
         && u_dut.u_wr.u_out_fifo.wr_ptr_r == 2'(u_dut.u_wr.u_out_fifo.rd_ptr_r + 2'(out_count))));
 
   // Transport blocks against slots
-  a_slot_count: assert property (@(posedge i_clk) !CHECK_DONE || !armed_r
+  a_slot_count :
+  assert property (@(posedge i_clk) !CHECK_DONE || !armed_r
     || (tb_count_r == CNT_W'(slot_valid[0]) + CNT_W'(slot_valid[1])
         && alloc_ptr == seq_r[0]
         && (tb_count_r == '0 || (tb_vld_r[0] && tb_seq_r[0][0] == done_ptr && slot_valid[done_ptr]))
@@ -678,13 +689,15 @@ module ym_harq_bursts
     end
   end
 
-  a_entries: assert property (@(posedge i_clk) !CHECK_DONE || !armed_r || (&entry_ok && &own_ok && &own_cnt_ok
+  a_entries :
+  assert property (@(posedge i_clk) !CHECK_DONE || !armed_r || (&entry_ok && &own_ok && &own_cnt_ok
     && (tb_vld_r != 2'b11 || tb_harq_r != 2'b11 || tb_addr_r[0] == tb_addr_r[1]
         || tb_addr_r[0][REGION_HI:REGION_LO] != tb_addr_r[1][REGION_HI:REGION_LO])));
-  a_settled: assert property (@(posedge i_clk) !CHECK_DONE || !armed_r
+  a_settled :
+  assert property (@(posedge i_clk) !CHECK_DONE || !armed_r
     || ((slot_settled & ~slot_valid) == '0
         && (slot_hdr_done & ~slot_settled) == '0
-        && (!u_dut.hdr_req_r || slot_settled[u_dut.hdr_slot_r])));
+        && (!u_dut.u_hdr_rd.hdr_req_r || slot_settled[u_dut.u_hdr_rd.hdr_slot_r])));
 
   // Per-slot write bookkeeping matches the bursts in flight
   logic [1:0] slot_book_ok;
@@ -703,18 +716,28 @@ module ym_harq_bursts
     end
   end
 
-  a_slot_book: assert property (@(posedge i_clk) !CHECK_DONE || !armed_r
-    || (&slot_book_ok && !bk_kind_bad));
+  a_slot_book :
+  assert property (@(posedge i_clk) !CHECK_DONE || !armed_r || (&slot_book_ok && !bk_kind_bad));
 
   // Addresses on the way to the AR and AW channels
-  a_aw_region: assert property (@(posedge i_clk) !CHECK_DONE || !armed_r || !u_dut.aw_valid_r
-    || (slot_valid[bk_tail[0]] && slot_harq[bk_tail[0]] && region_of(u_dut.aw_beat_r, bk_tail[0])));
-  a_hw_region: assert property (@(posedge i_clk) !CHECK_DONE || !armed_r || !u_dut.hw_req_r
-    || (slot_valid[u_dut.hw_slot_r] && slot_harq[u_dut.hw_slot_r] && slot_hdr_done[u_dut.hw_slot_r]
-        && region_of(u_dut.hw_beat_r, u_dut.hw_slot_r)));
-  a_hr_region: assert property (@(posedge i_clk) !CHECK_DONE || !armed_r || !u_dut.hdr_req_r
-    || (slot_valid[u_dut.hdr_slot_r] && slot_harq[u_dut.hdr_slot_r]
-        && region_of(u_dut.hdr_rd_beat_r, u_dut.hdr_slot_r)));
+  a_aw_region :
+  assert property (@(posedge i_clk) !CHECK_DONE || !armed_r || !u_dut.u_axi.aw_valid_r
+    || (slot_valid[bk_tail[0]] && slot_harq[bk_tail[0]] && region_of(
+      u_dut.u_axi.aw_beat_r, bk_tail[0]
+  )));
+  a_hw_region :
+  assert property (@(posedge i_clk) !CHECK_DONE || !armed_r || !u_dut.u_commit.hw_req_r
+    || (slot_valid[u_dut.u_commit.hw_slot_r] && slot_harq[u_dut.u_commit.hw_slot_r]
+        && slot_hdr_done[u_dut.u_commit.hw_slot_r]
+        && region_of(
+      u_dut.u_commit.hw_beat_r, u_dut.u_commit.hw_slot_r
+  )));
+  a_hr_region :
+  assert property (@(posedge i_clk) !CHECK_DONE || !armed_r || !u_dut.u_hdr_rd.hdr_req_r
+    || (slot_valid[u_dut.u_hdr_rd.hdr_slot_r] && slot_harq[u_dut.u_hdr_rd.hdr_slot_r]
+        && region_of(
+      u_dut.u_hdr_rd.hdr_rd_beat_r, u_dut.u_hdr_rd.hdr_slot_r
+  )));
 
   // Busy rule: the younger of two blocks on one buffer has not started
   logic [1:0][3:0] rk_cnt;
@@ -727,25 +750,27 @@ module ym_harq_bursts
     rk_cnt[1] = '0;
     for (int i = 0; i < MAX_OUT; i++) begin
       logic [1:0] entry;
-      entry = u_dut.u_read_kind.mem_r[3'(u_dut.u_read_kind.rd_ptr_r + 3'(i))];
+      entry = u_dut.u_axi.u_read_kind.mem_r[3'(u_dut.u_axi.u_read_kind.rd_ptr_r + 3'(i))];
       rk_ok[i] = 1'b1;
-      if (4'(i) < 4'(u_dut.rd_out_r)) begin
+      if (4'(i) < 4'(u_dut.u_axi.rd_out_r)) begin
         if (entry[1]) rk_cnt[entry[0]] += 1'b1;
         rk_ok[i] = !entry[1]
                    || (slot_valid[entry[0]] && slot_harq[entry[0]] && slot_settled[entry[0]]
-                       && !slot_hdr_done[entry[0]] && entry[0] == u_dut.hdr_ptr_r);
+                       && !slot_hdr_done[entry[0]] && entry[0] == u_dut.u_hdr_rd.hdr_ptr_r);
       end
     end
   end
 
-  a_rk_entries: assert property (@(posedge i_clk) !CHECK_DONE || !armed_r || &rk_ok);
+  a_rk_entries :
+  assert property (@(posedge i_clk) !CHECK_DONE || !armed_r || &rk_ok);
 
   assign young = !done_ptr;
   assign shared = tb_count_r == CNT_W'(2) && tb_harq_r == 2'b11 && tb_addr_r[0] == tb_addr_r[1];
 
-  a_busy: assert property (@(posedge i_clk) !CHECK_DONE || !armed_r || !shared
+  a_busy:
+  assert property (@(posedge i_clk) !CHECK_DONE || !armed_r || !shared
     || (!slot_hdr_done[young] && slot_hdr_issued[young] == '0 && rk_cnt[young] == '0
-        && !(u_dut.hdr_req_r && u_dut.hdr_slot_r == young)));
+        && !(u_dut.u_hdr_rd.hdr_req_r && u_dut.u_hdr_rd.hdr_slot_r == young)));
 
   // Nothing of a slot moves before its header read is done
   logic [1:0] slot_quiet_ok;
@@ -754,12 +779,13 @@ module ym_harq_bursts
     for (int g = 0; g < 2; g++) begin
       slot_quiet_ok[g] = slot_hdr_done[g]
         || (slot_upd[g] == STEP_NONE && slot_pend[g] == '0 && slot_fin_out[g] == '0
-            && u_dut.fin_issued_r[g] == '0 && !slot_cmb_done[g]
-            && !(u_dut.hw_req_r && u_dut.hw_slot_r == 1'(g)));
+            && u_dut.u_commit.fin_issued_r[g] == '0 && !slot_cmb_done[g]
+            && !(u_dut.u_commit.hw_req_r && u_dut.u_commit.hw_slot_r == 1'(g)));
     end
   end
 
-  a_slot_quiet: assert property (@(posedge i_clk) !CHECK_DONE || !armed_r || &slot_quiet_ok);
+  a_slot_quiet :
+  assert property (@(posedge i_clk) !CHECK_DONE || !armed_r || &slot_quiet_ok);
 
   // Write pipeline from the combine to the write buffer, oldest item first
   localparam int unsigned ITEMS = 4;
@@ -776,16 +802,16 @@ module ym_harq_bursts
                       u_dut.u_pack.flush_slot_r, u_dut.u_pack.out_slot_r};
   assign item_marker = {u_dut.u_comb.u_wr_skid.skid_data_r[0], u_dut.u_comb.u_wr_skid.out_data_r[0],
                         1'b0, u_dut.u_pack.out_marker_r};
-  assign comb_busy = u_dut.cmb_busy_r;
-  assign comb_slot = u_dut.cmb_ptr_r;
+  assign comb_busy = u_dut.u_seq.cmb_busy_r;
+  assign comb_slot = u_dut.u_seq.cmb_ptr_r;
 
   always_comb begin
     for (int i = 0; i < ITEMS; i++) begin
       item_ok[i] = !item_vld[i]
         || (slot_valid[item_slot[i]] && slot_harq[item_slot[i]] && slot_hdr_done[item_slot[i]]
             && !slot_cmb_done[item_slot[i]]
-            && (u_dut.cmb_passed_r[item_slot[i]] || (comb_busy && comb_slot == item_slot[i]))
-            && (!item_marker[i] || u_dut.cmb_passed_r[item_slot[i]]));
+            && (u_dut.u_seq.cmb_passed_r[item_slot[i]] || (comb_busy && comb_slot == item_slot[i]))
+            && (!item_marker[i] || u_dut.u_seq.cmb_passed_r[item_slot[i]]));
       // A marker has nothing of its slot behind it
       if (item_vld[i] && item_marker[i]) begin
         if (comb_busy && comb_slot == item_slot[i]) item_ok[i] = 1'b0;
@@ -796,8 +822,10 @@ module ym_harq_bursts
     end
   end
 
-  a_items: assert property (@(posedge i_clk) !CHECK_DONE || !armed_r || &item_ok);
-  a_comb: assert property (@(posedge i_clk) !CHECK_DONE || !armed_r
+  a_items :
+  assert property (@(posedge i_clk) !CHECK_DONE || !armed_r || &item_ok);
+  a_comb :
+  assert property (@(posedge i_clk) !CHECK_DONE || !armed_r
     || ((2'(u_dut.u_comb.state_r) != COMB_IDLE) == comb_busy
         && (!comb_busy
             || (u_dut.u_comb.slot_r == comb_slot && slot_valid[comb_slot]
@@ -809,11 +837,12 @@ module ym_harq_bursts
   // Stage pointers follow the oldest slot and the stages it has passed
   logic [1:0] cmb_passed;
 
-  assign cmb_passed = u_dut.cmb_passed_r;
+  assign cmb_passed = u_dut.u_seq.cmb_passed_r;
 
-  a_stages: assert property (@(posedge i_clk) !CHECK_DONE || !armed_r
-    || (u_dut.cmb_ptr_r == (done_ptr ^ cmb_passed[0] ^ cmb_passed[1])
-        && u_dut.hdr_ptr_r == (done_ptr ^ slot_hdr_done[0] ^ slot_hdr_done[1])
+  a_stages :
+  assert property (@(posedge i_clk) !CHECK_DONE || !armed_r
+    || (u_dut.u_seq.cmb_ptr_r == (done_ptr ^ cmb_passed[0] ^ cmb_passed[1])
+        && u_dut.u_hdr_rd.hdr_ptr_r == (done_ptr ^ slot_hdr_done[0] ^ slot_hdr_done[1])
         && (cmb_passed & ~slot_valid) == '0
         && (slot_cmb_done & ~cmb_passed) == '0
         && (cmb_passed & ~slot_hdr_done) == '0
@@ -832,21 +861,21 @@ module ym_harq_bursts
     for (int i = 0; i < MAX_OUT; i++) begin
       logic [1:0] entry;
       logic [4:0] len;
-      entry = u_dut.u_read_kind.mem_r[3'(u_dut.u_read_kind.rd_ptr_r + 3'(i))];
+      entry = u_dut.u_axi.u_read_kind.mem_r[3'(u_dut.u_axi.u_read_kind.rd_ptr_r + 3'(i))];
       len = ar_len_r[3'(ar_rd_r + 3'(i))];
       ar_len_ok[i] = CNT_W'(i) >= ar_open_r || !entry[1]
                      || (len != '0 && len <= 5'd16 && (i != 0 || r_beat_r < len));
       if (CNT_W'(i) < ar_open_r && entry[1]) hdr_out[entry[0]] += 9'(len);
     end
     if (ar_open_r != '0 && rk_head[1]) hdr_out[rk_head[0]] -= 9'(r_beat_r);
-    if (u_dut.ar_valid_r && rk_tail[1]) hdr_out[rk_tail[0]] += 9'(u_dut.ar_len_r);
+    if (u_dut.u_axi.ar_valid_r && rk_tail[1]) hdr_out[rk_tail[0]] += 9'(u_dut.u_axi.ar_len_r);
     for (int g = 0; g < 2; g++) begin
       logic [5:0] beats;
       logic [5:0] issued;
       logic [5:0] rcv;
       beats = u_dut.hdr_beats_r[g];
-      issued = u_dut.hdr_issued_r[g];
-      rcv = u_dut.hdr_rcv_r[g];
+      issued = u_dut.u_hdr_rd.hdr_issued_r[g];
+      rcv = u_dut.u_hdr_rd.hdr_rcv_r[g];
       hdr_ok[g] = (slot_valid[g] && slot_harq[g])
         ? (beats >= 6'd2 && beats <= 6'd40 && rcv <= issued && issued <= beats
            && 9'(issued - rcv) == hdr_out[g]
@@ -856,13 +885,15 @@ module ym_harq_bursts
     end
   end
 
-  a_headers: assert property (@(posedge i_clk) !CHECK_DONE || !armed_r || &hdr_ok && &ar_len_ok
-    && (!u_dut.hdr_req_r
-        || (u_dut.hdr_slot_r == u_dut.hdr_ptr_r && !slot_hdr_done[u_dut.hdr_slot_r]
-            && u_dut.hdr_rd_len_r != '0 && u_dut.hdr_rd_len_r <= 5'd16
-            && 7'(slot_hdr_issued[u_dut.hdr_slot_r]) + 7'(u_dut.hdr_rd_len_r)
-               <= 7'(slot_hdr_beats[u_dut.hdr_slot_r])))
-    && (!u_dut.ar_valid_r || !rk_tail[1] || (u_dut.ar_len_r != '0 && u_dut.ar_len_r <= 5'd16)));
+  a_headers :
+  assert property (@(posedge i_clk) !CHECK_DONE || !armed_r || &hdr_ok && &ar_len_ok
+    && (!u_dut.u_hdr_rd.hdr_req_r
+        || (u_dut.u_hdr_rd.hdr_slot_r == u_dut.u_hdr_rd.hdr_ptr_r && !slot_hdr_done[u_dut.u_hdr_rd.hdr_slot_r]
+            && u_dut.u_hdr_rd.hdr_rd_len_r != '0 && u_dut.u_hdr_rd.hdr_rd_len_r <= 5'd16
+            && 7'(slot_hdr_issued[u_dut.u_hdr_rd.hdr_slot_r]) + 7'(u_dut.u_hdr_rd.hdr_rd_len_r)
+               <= 7'(slot_hdr_beats[u_dut.u_hdr_rd.hdr_slot_r])))
+    && (!u_dut.u_axi.ar_valid_r || !rk_tail[1]
+        || (u_dut.u_axi.ar_len_r != '0 && u_dut.u_axi.ar_len_r <= 5'd16)));
 
   // Header writes: UPDATING once the header is read, then maps and VALID once the data is answered
   localparam logic [1:0] STEP_OK = 2'd2;
@@ -874,14 +905,14 @@ module ym_harq_bursts
   logic wb_ready;
 
   for (genvar g = 0; g < 2; g++) begin : g_fin
-    assign slot_fin_issued[g] = u_dut.fin_issued_r[g];
+    assign slot_fin_issued[g] = u_dut.u_commit.fin_issued_r[g];
     assign slot_map_beats[g] = u_dut.map_beats_r[g];
-    assign slot_commit[g] = u_dut.commit_r[g];
+    assign slot_commit[g] = u_dut.u_commit.commit_r[g];
   end
 
   assign wb_ready = slot_valid[done_ptr] && slot_harq[done_ptr] && slot_upd[done_ptr] == STEP_OK
                     && slot_cmb_done[done_ptr] && slot_pend[done_ptr] == '0
-                    && !u_dut.wr_err_r[done_ptr];
+                    && !u_dut.u_commit.wr_err_r[done_ptr];
 
   always_comb begin
     for (int g = 0; g < 2; g++) begin
@@ -892,40 +923,45 @@ module ym_harq_bursts
             || (1'(g) == done_ptr && wb_ready))
         && (slot_commit[g] == STEP_NONE
             || (slot_fin_issued[g] == slot_map_beats[g]
-                && (slot_commit[g] == STEP_ERR) == u_dut.fin_err_r[g]
+                && (slot_commit[g] == STEP_ERR) == u_dut.u_commit.fin_err_r[g]
                 && slot_fin_out[g] == 4'(slot_commit[g] == STEP_OUT)));
     end
   end
 
-  a_hdr_writes: assert property (@(posedge i_clk) !CHECK_DONE || !armed_r
+  a_hdr_writes :
+  assert property (@(posedge i_clk) !CHECK_DONE || !armed_r
     || (&fin_ok
-        && !(u_dut.hw_map_r && u_dut.hw_commit_r)
-        && (!u_dut.hw_req_r || !(u_dut.hw_map_r || u_dut.hw_commit_r)
-            || (u_dut.hw_slot_r == done_ptr && !u_dut.done_valid_r && wb_ready))
-        && (!u_dut.hw_req_r || !u_dut.hw_map_r
-            || (u_dut.hw_len_r != '0
-                && 7'(slot_fin_issued[done_ptr]) + 7'(u_dut.hw_len_r) <= 7'(slot_map_beats[done_ptr])))
-        && (!u_dut.hw_req_r || !u_dut.hw_commit_r
+        && !(u_dut.u_commit.hw_map_r && u_dut.u_commit.hw_commit_r)
+        && (!u_dut.u_commit.hw_req_r || !(u_dut.u_commit.hw_map_r || u_dut.u_commit.hw_commit_r)
+            || (u_dut.u_commit.hw_slot_r == done_ptr && !u_dut.u_commit.done_valid_r && wb_ready))
+        && (!u_dut.u_commit.hw_req_r || !u_dut.u_commit.hw_map_r
+            || (u_dut.u_commit.hw_len_r != '0
+                && 7'(slot_fin_issued[done_ptr]) + 7'(u_dut.u_commit.hw_len_r)
+                   <= 7'(slot_map_beats[done_ptr])))
+        && (!u_dut.u_commit.hw_req_r || !u_dut.u_commit.hw_commit_r
             || (slot_fin_issued[done_ptr] == slot_map_beats[done_ptr] && slot_fin_out[done_ptr] == '0
-                && !u_dut.fin_err_r[done_ptr] && slot_commit[done_ptr] == STEP_NONE
-                && u_dut.hw_len_r == 5'd1))
-        && (!u_dut.hw_req_r || u_dut.hw_map_r || u_dut.hw_commit_r
-            || (slot_upd[u_dut.hw_slot_r] == STEP_NONE && u_dut.hw_len_r == 5'd1))
-        && (!u_dut.done_valid_r || !slot_harq[done_ptr] || slot_upd[done_ptr] != STEP_OK
-            || u_dut.wr_err_r[done_ptr]
+                && !u_dut.u_commit.fin_err_r[done_ptr] && slot_commit[done_ptr] == STEP_NONE
+                && u_dut.u_commit.hw_len_r == 5'd1))
+        && (!u_dut.u_commit.hw_req_r || u_dut.u_commit.hw_map_r || u_dut.u_commit.hw_commit_r
+            || (slot_upd[u_dut.u_commit.hw_slot_r] == STEP_NONE && u_dut.u_commit.hw_len_r == 5'd1))
+        && (!u_dut.u_commit.done_valid_r || !slot_harq[done_ptr] || slot_upd[done_ptr] != STEP_OK
+            || u_dut.u_commit.wr_err_r[done_ptr]
             || (slot_fin_issued[done_ptr] == slot_map_beats[done_ptr] && slot_fin_out[done_ptr] == '0
-                && (u_dut.fin_err_r[done_ptr] || slot_commit[done_ptr] == STEP_OK)))));
+                && (u_dut.u_commit.fin_err_r[done_ptr] || slot_commit[done_ptr] == STEP_OK)))));
 
   // The outcome register
-  a_done_reg: assert property (@(posedge i_clk) !CHECK_DONE || !armed_r || !u_dut.done_valid_r
-    || (slot_valid[done_ptr] && u_dut.done_r.tag == slot_tag[done_ptr]
+  a_done_reg :
+  assert property (@(posedge i_clk) !CHECK_DONE || !armed_r || !u_dut.u_commit.done_valid_r
+    || (slot_valid[done_ptr] && u_dut.u_commit.done_r.tag == slot_tag[done_ptr]
         && slot_cmb_done[done_ptr]
         && (!slot_harq[done_ptr]
             || (slot_pend[done_ptr] == '0 && slot_fin_out[done_ptr] == '0
                 && slot_upd[done_ptr] != STEP_OUT && slot_upd[done_ptr] != STEP_NONE))));
 
   // Eight bursts outstanding in each direction are reachable
-  c_rd_full: cover property (@(posedge i_clk) armed_r && i_rst_n && ar_open_r == CNT_W'(MAX_OUT));
-  c_wr_full: cover property (@(posedge i_clk) armed_r && i_rst_n && aw_open_r == CNT_W'(MAX_OUT));
+  c_rd_full :
+  cover property (@(posedge i_clk) armed_r && i_rst_n && ar_open_r == CNT_W'(MAX_OUT));
+  c_wr_full :
+  cover property (@(posedge i_clk) armed_r && i_rst_n && aw_open_r == CNT_W'(MAX_OUT));
 
 endmodule

@@ -189,8 +189,7 @@ module ym_harq_comb
   always_comb begin
     for (int l = 0; l < WORD_POS; l++) begin
       sum_word[l*LLR_W+:LLR_W] = sat_llr(
-        16'($signed(need_st ? st_word[l*LLR_W+:LLR_W] : 8'd0))
-        + 16'($signed(new_word[l*LLR_W+:LLR_W])));
+          16'($signed(need_st ? st_word[l*LLR_W+:LLR_W] : 8'd0)) + 16'($signed(new_word[l*LLR_W+:LLR_W])));
     end
   end
 
@@ -357,19 +356,26 @@ module ym_harq_comb
           o_wr_compand, o_wr_col_beats, o_wr_slot, o_wr_marker} = wr_out;
 
 `ifndef SYNTHESIS
-  a_drain_col: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
+  a_drain_col :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
     o_drain_word_ready && !i_clr
       |-> (i_drain_word.col == col) && (i_drain_word.word == word_r)
           && (i_drain_word.col_last == last_word));
-  a_drain_blk_last: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
+  a_drain_blk_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
     o_drain_word_ready && i_drain_word.blk_last && !i_clr
       |-> ((rem_r & ~col_onehot & drained_r) == '0));
-  a_blk_slot: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
+  a_blk_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
     blk_take && !i_clr
       |-> (i_drain_blk.ctx.num_cb == num_cb_r) && (i_drain_blk.ctx.cb_idx == blk_r));
-  a_ch_blk_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
-    o_ch_blk_valid && !i_ch_blk_ready && !i_clr |=> o_ch_blk_valid && $stable(o_ch_blk));
-  a_words_in_range: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
+  a_ch_blk_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
+    o_ch_blk_valid && !i_ch_blk_ready && !i_clr |=> o_ch_blk_valid && $stable(
+      o_ch_blk
+  ));
+  a_words_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
     (state_r == CB_COLUMNS) && !i_clr |-> rem_r != '0);
 `endif
 

@@ -169,11 +169,17 @@ module ym_harq_pack
   assign o_marker = out_marker_r;
 
 `ifndef SYNTHESIS
-  a_out_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
-    o_valid && !i_ready && !i_clr |=> o_valid && $stable(o_data) && $stable(o_beat_off));
-  a_fill_bound: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
-    !i_clr |-> fill_r < 4'(BEAT_UNITS));
-  a_index_bound: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
+  a_out_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
+    o_valid && !i_ready && !i_clr |=> o_valid && $stable(
+      o_data
+  ) && $stable(
+      o_beat_off
+  ));
+  a_fill_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr) !i_clr |-> fill_r < 4'(BEAT_UNITS));
+  a_index_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
     accept && i_compand && !i_marker && !i_clr |-> index_r < i_col_beats);
 `endif
 

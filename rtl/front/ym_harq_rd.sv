@@ -355,18 +355,20 @@ module ym_harq_rd
   end
 
 `ifndef SYNTHESIS
-  a_credit_bound: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    credit_r <= CREDIT_W'(RDB_DEPTH));
-  a_rec_no_overflow: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
+  a_credit_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) credit_r <= CREDIT_W'(RDB_DEPTH));
+  a_rec_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
     i_r_valid && i_r_last && !i_clr |-> rec_in_ready);
-  a_pf_no_overflow: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
-    pf_inflight_r && !i_clr |-> pf_ready);
-  a_burst_len: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_pf_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr) pf_inflight_r && !i_clr |-> pf_ready);
+  a_burst_len :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_ar_req |-> (burst_len != '0) && (burst_len <= 5'd16));
-  a_map_count: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    map_fifo_count <= 3'd4);
-  a_rec_count: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rec_count <= REC_W'(REC_DEPTH));
+  a_map_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) map_fifo_count <= 3'd4);
+  a_rec_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_count <= REC_W'(REC_DEPTH));
 `endif
 
 endmodule

@@ -87,10 +87,10 @@ module ym_harq_unpack
   end
 
 `ifndef SYNTHESIS
-  a_take_valid: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
-    i_take && !i_clr |-> o_word_valid);
-  a_fill_bound: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
-    !i_clr |-> fill_r <= 4'(ACC_UNITS));
+  a_take_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr) i_take && !i_clr |-> o_word_valid);
+  a_fill_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr) !i_clr |-> fill_r <= 4'(ACC_UNITS));
 `endif
 
 endmodule

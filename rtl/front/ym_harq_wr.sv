@@ -284,25 +284,35 @@ module ym_harq_wr
   assign {o_w_last, o_w_data} = out_data;
 
 `ifndef SYNTHESIS
-  a_wb_no_overflow: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
+  a_wb_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
     !i_clr |-> wb_count_r <= WB_CNT_W'(WB_DEPTH));
-  a_wb_no_underrun: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
+  a_wb_no_underrun :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
     step && !wq_header && !i_clr
       |-> (wq_drop ? (wb_count_r >= WB_CNT_W'(wq_len)) : (wb_count_r != '0)));
-  a_out_no_overflow: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
-    rd_inflight_r && !i_clr |-> out_ready);
-  a_burst_contiguous: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
+  a_out_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr) rd_inflight_r && !i_clr |-> out_ready);
+  a_burst_contiguous :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
     data_take && open_r && !i_clr |-> i_beat_off == start_r + 16'(len_r));
-  a_marker_closed: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
+  a_marker_closed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
     beat_take && i_beat_marker && !i_clr |-> !open_r);
-  a_burst_aligned: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
+  a_burst_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
     data_take && close && !i_clr |-> (len_next <= 5'd16));
-  a_awq_count: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    awq_count <= $bits(awq_count)'(AWQ_DEPTH));
-  a_wq_count: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    wq_count <= $bits(wq_count)'(WQ_DEPTH));
-  a_w_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
-    o_w_valid && !i_w_ready && !i_clr |=> o_w_valid && $stable(o_w_data) && $stable(o_w_last));
+  a_awq_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) awq_count <= $bits(awq_count)'(AWQ_DEPTH));
+  a_wq_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wq_count <= $bits(wq_count)'(WQ_DEPTH));
+  a_w_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
+    o_w_valid && !i_w_ready && !i_clr |=> o_w_valid && $stable(
+      o_w_data
+  ) && $stable(
+      o_w_last
+  ));
 `endif
 
 endmodule

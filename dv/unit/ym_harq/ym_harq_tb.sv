@@ -238,13 +238,12 @@ module ym_harq_tb;
   endfunction
 
   function automatic longint col_addr(job_t j, int unsigned r, int unsigned c);
-    return j.hbase + HDR_BEATS + longint'(r) * ncols(j.bg2) * beats_of(j)
-           + longint'(c) * beats_of(j);
+    return j.hbase + HDR_BEATS + longint'(r) * ncols(j.bg2) * beats_of(j) + longint'(c) * beats_of(j);
   endfunction
 
   // Companding table of the specification
   function automatic int level(int unsigned i);
-    int unsigned table_levels [16] = '{0, 1, 2, 3, 4, 5, 6, 7, 8, 10, 12, 15, 19, 24, 31, 40};
+    int unsigned table_levels[16] = '{0, 1, 2, 3, 4, 5, 6, 7, 8, 10, 12, 15, 19, 24, 31, 40};
     return table_levels[i];
   endfunction
 
@@ -285,15 +284,15 @@ module ym_harq_tb;
     logic [1023:0] pair;
     if (p >= j.zc) return 0;
     a = col_addr(j, r, c);
-    if (!j.compand) return int'($signed(ref_peek(a + p / 64)[(p % 64)*8+:8]));
+    if (!j.compand) return int'($signed(ref_peek(a + p / 64) [(p%64)*8+:8]));
     bit_pos = 5 * p;
     pair = {ref_peek(a + bit_pos / 512 + 1), ref_peek(a + bit_pos / 512)};
     if (bit_pos / 512 + 1 >= beats_of(j)) pair[1023:512] = '0;
-    return dec5(pair[(bit_pos % 512)+:5]);
+    return dec5(pair[(bit_pos%512)+:5]);
   endfunction
 
   // Write one combined column into the reference image
-  task automatic write_column(job_t j, int unsigned r, int unsigned c, int vals []);
+  task automatic write_column(job_t j, int unsigned r, int unsigned c, int vals[]);
     longint a;
     beat_t b [];
     a = col_addr(j, r, c);
@@ -305,12 +304,12 @@ module ym_harq_tb;
         int unsigned bit_pos;
         code = enc5(vals[p]);
         bit_pos = 5 * p;
-        for (int k = 0; k < 5; k++) b[(bit_pos + k) / 512][(bit_pos + k) % 512] = code[k];
+        for (int k = 0; k < 5; k++) b[(bit_pos+k)/512][(bit_pos+k)%512] = code[k];
       end else begin
-        b[p / 64][(p % 64)*8+:8] = 8'(vals[p]);
+        b[p/64][(p%64)*8+:8] = 8'(vals[p]);
       end
     end
-    foreach (b[i]) ref_mem[a + i] = b[i];
+    foreach (b[i]) ref_mem[a+i] = b[i];
   endtask
 
   function automatic beat_t header_beat(job_t j, logic [1:0] state);
@@ -340,13 +339,13 @@ module ym_harq_tb;
   function automatic logic [CB_COLS-1:0] ref_map(job_t j, int unsigned r);
     beat_t b;
     b = ref_peek(j.hbase + 1 + r / 4);
-    return b[(r % 4)*128+:CB_COLS];
+    return b[(r%4)*128+:CB_COLS];
   endfunction
 
   // ---------------------------------------------------------------- job creation
 
-  function automatic job_t make_job(longint hbase, int unsigned zc, int unsigned num_cb, bit bg2,
-                                    bit ndi, bit compand, bit harq_en);
+  function automatic job_t make_job(longint hbase, int unsigned zc, int unsigned num_cb, bit bg2, bit ndi,
+                                    bit compand, bit harq_en);
     job_t j;
     j = '{default: 0};
     j.tag = next_tag;
@@ -452,7 +451,9 @@ module ym_harq_tb;
         if (!(is_kernel(j.bg2, c) || rx_maps[j.tag][r][c])) continue;
         for (int unsigned w = 0; w < words_of(j.zc); w++) begin
           ym_word_t dw;
-          while ($urandom_range(0, 99) < drain_gap_pct) begin
+          while ($urandom_range(
+              0, 99
+          ) < drain_gap_pct) begin
             drain_word_valid <= 1'b0;
             @(posedge clk);
             if (abort) return;
@@ -561,12 +562,11 @@ module ym_harq_tb;
       expect_blk(ch_blk, aborted);
       if (aborted) return;
       if (ch_blk.ctx.tag != TAG_W'(j.tag) || ch_blk.ctx.cb_idx != CB_IDX_W'(r)) begin
-        $error("ch_blk of tag %0d block %0d, expected tag %0d block %0d", ch_blk.ctx.tag,
-               ch_blk.ctx.cb_idx, j.tag, r);
+        $error("ch_blk of tag %0d block %0d, expected tag %0d block %0d", ch_blk.ctx.tag, ch_blk.ctx.cb_idx,
+               j.tag, r);
       end
       if (ch_blk.rx_map != (rx | stored)) begin
-        $error("tag %0d block %0d: column map %h, expected %h", j.tag, r, ch_blk.rx_map,
-               rx | stored);
+        $error("tag %0d block %0d: column map %h, expected %h", j.tag, r, ch_blk.rx_map, rx | stored);
       end
       shown = rx | stored;
       last_col = 0;
@@ -575,7 +575,7 @@ module ym_harq_tb;
         if (shown[c]) last_col = c;
       end
       for (int unsigned c = 0; c < ncols(j.bg2); c++) begin
-        int vals [];
+        int vals[];
         if (!shown[c]) continue;
         vals = new[words_of(j.zc) * 64];
         for (int unsigned w = 0; w < words_of(j.zc); w++) begin
@@ -584,13 +584,14 @@ module ym_harq_tb;
           expect_word(got, aborted);
           if (aborted) return;
           words_checked++;
-          st_zero = j.rd_err && u_mem.rd_err_beats.exists(col_addr(j, r, c)
-                                                            + (j.compand ? 0 : w));
-          if (got.col != COL_W'(c) || got.word != WSEL_W'(w)
-              || got.col_last != (w == words_of(j.zc) - 1)
-              || got.blk_last != ((w == words_of(j.zc) - 1) && (c == last_col))) begin
-            $error("tag %0d block %0d: word col %0d.%0d, expected %0d.%0d", j.tag, r, got.col,
-                   got.word, c, w);
+          st_zero = j.rd_err && u_mem.rd_err_beats.exists(col_addr(j, r, c) + (j.compand ? 0 : w));
+          if (got.col != COL_W'(c) || got.word != WSEL_W'(w) || got.col_last != (w == words_of(
+                  j.zc
+              ) - 1) || got.blk_last != ((w == words_of(
+                  j.zc
+              ) - 1) && (c == last_col))) begin
+            $error("tag %0d block %0d: word col %0d.%0d, expected %0d.%0d", j.tag, r, got.col, got.word, c,
+                   w);
             errors++;
           end
           for (int unsigned l = 0; l < WORD_POS; l++) begin
@@ -620,8 +621,7 @@ module ym_harq_tb;
       end
     end
     if (j.harq_en && !j.upd_err) begin
-      ref_mem[j.hbase] = header_beat(j, (j.wr_err || j.map_err || j.commit_err) ? HARQ_UPDATING
-                                                                                  : HARQ_VALID);
+      ref_mem[j.hbase] = header_beat(j, (j.wr_err || j.map_err || j.commit_err) ? HARQ_UPDATING : HARQ_VALID);
     end
   endtask
 
@@ -699,8 +699,9 @@ module ym_harq_tb;
 
   function automatic bit owner_of(longint beat, output job_t j);
     foreach (done_q[i]) begin
-      if (done_q[i].harq_en && !done_q[i].desc_err && (beat >= done_q[i].hbase)
-          && (beat < buffer_end(done_q[i]))) begin
+      if (done_q[i].harq_en && !done_q[i].desc_err && (beat >= done_q[i].hbase) && (beat < buffer_end(
+              done_q[i]
+          ))) begin
         j = done_q[i];
         return 1'b1;
       end
@@ -753,9 +754,17 @@ module ym_harq_tb;
         if (t.upd_b != 1 || t.upd_err) wfail(j.tag, "VALID write without an OKAY UPDATING write");
         if (!data_clean(t)) wfail(j.tag, "VALID write before every data write was OKAY");
         if (t.map_next != int'(map_beats) || t.map_b != t.map_aw || t.map_err) begin
-          wfail(j.tag, $sformatf({"VALID write before every map burst was OKAY ",
-                                  "(%0d of %0d beats, %0d of %0d answered, error %0d)"},
-                                 t.map_next, map_beats, t.map_b, t.map_aw, t.map_err));
+          wfail(j.tag, $sformatf(
+                {
+                  "VALID write before every map burst was OKAY ",
+                  "(%0d of %0d beats, %0d of %0d answered, error %0d)"
+                },
+                t.map_next,
+                map_beats,
+                t.map_b,
+                t.map_aw,
+                t.map_err
+                ));
         end
       end
     end else if (beat < j.hbase + 1 + map_beats) begin
@@ -766,8 +775,13 @@ module ym_harq_tb;
       exp_len = int'(map_beats) - t.map_next;
       if (exp_len > 16 - int'(exp_beat % 16)) exp_len = 16 - int'(exp_beat % 16);
       if (beat != exp_beat || len != exp_len) begin
-        wfail(j.tag, $sformatf("map burst at offset %0d of %0d beats, expected %0d of %0d",
-                               beat - j.hbase, len, exp_beat - j.hbase, exp_len));
+        wfail(j.tag, $sformatf(
+              "map burst at offset %0d of %0d beats, expected %0d of %0d",
+              beat - j.hbase,
+              len,
+              exp_beat - j.hbase,
+              exp_len
+              ));
       end
       if (t.upd_b != 1 || t.upd_err) wfail(j.tag, "map write without an OKAY UPDATING write");
       if (!data_clean(t)) wfail(j.tag, "map write before every data write was OKAY");
@@ -852,8 +866,7 @@ module ym_harq_tb;
     end
     t = wtrack[j.tag];
     wtrack.delete(j.tag);
-    if (t.upd_b != t.upd_aw || t.data_b != t.data_aw || t.map_b != t.map_aw
-        || t.valid_b != t.valid_aw) begin
+    if (t.upd_b != t.upd_aw || t.data_b != t.data_aw || t.map_b != t.map_aw || t.valid_b != t.valid_aw) begin
       wfail(j.tag, "outcome before every write response");
     end
     if (t.upd_aw != 1) begin
@@ -866,12 +879,10 @@ module ym_harq_tb;
       if (t.map_aw != 0 || t.valid_aw != 0) wfail(j.tag, "header written after a data error");
     end else begin
       if (t.data_beats != data_beats_of(j)) begin
-        wfail(j.tag, $sformatf("%0d data beats written, expected %0d", t.data_beats,
-                               data_beats_of(j)));
+        wfail(j.tag, $sformatf("%0d data beats written, expected %0d", t.data_beats, data_beats_of(j)));
       end
       if (t.map_next != int'(map_beats_of(j))) begin
-        wfail(j.tag, $sformatf("%0d map beats written, expected %0d", t.map_next,
-                               map_beats_of(j)));
+        wfail(j.tag, $sformatf("%0d map beats written, expected %0d", t.map_next, map_beats_of(j)));
       end
       if (t.valid_aw != (t.map_err ? 0 : 1)) begin
         wfail(j.tag, $sformatf("%0d VALID writes with map error %0d", t.valid_aw, t.map_err));
@@ -879,8 +890,10 @@ module ym_harq_tb;
     end
     if ((t.upd_err || t.data_err || t.map_err || t.valid_err)
         != (j.upd_err || j.wr_err || j.map_err || j.commit_err)) begin
-      wfail(j.tag, $sformatf("write errors seen %0d%0d%0d%0d, expected otherwise", t.upd_err,
-                             t.data_err, t.map_err, t.valid_err));
+      wfail(
+          j.tag, $sformatf(
+          "write errors seen %0d%0d%0d%0d, expected otherwise", t.upd_err, t.data_err, t.map_err, t.valid_err
+          ));
     end
   endtask
 
@@ -904,8 +917,7 @@ module ym_harq_tb;
   always @(posedge clk) begin
     if (rst_n && !abort) begin
       if (drain_blk_valid && drain_blk_ready) drain_cur = drain_blk;
-      if (drain_word_valid && drain_word_ready && drain_word.blk_last
-          && drain_cur.ctx.cb_last) begin
+      if (drain_word_valid && drain_word_ready && drain_word.blk_last && drain_cur.ctx.cb_last) begin
         drained[drain_cur.ctx.tag] = 1'b1;
       end
     end
@@ -923,8 +935,7 @@ module ym_harq_tb;
         job_t j;
         j = done_q.pop_front();
         if (done.tag != TAG_W'(j.tag) || done.err != j.exp_err) begin
-          $error("harq_done tag %0d err %0d, expected tag %0d err %0d", done.tag, done.err,
-                 j.tag, j.exp_err);
+          $error("harq_done tag %0d err %0d, expected tag %0d err %0d", done.tag, done.err, j.tag, j.exp_err);
           errors++;
         end
         if (!j.desc_err && !drained.exists(j.tag)) begin
@@ -946,13 +957,13 @@ module ym_harq_tb;
       @(posedge clk);
       if (cycle - start > limit) begin
         $display({"slots valid %b hdr_done %b cmb_done %b upd %0d/%0d pend %0d/%0d ",
-                  "maps %0d/%0d commit %0d/%0d"},
-                 u_dut.valid_r, u_dut.hdr_done_r, u_dut.cmb_done_r, u_dut.upd_r[0],
-                 u_dut.upd_r[1], u_dut.pend_r[0], u_dut.pend_r[1], u_dut.fin_issued_r[0],
-                 u_dut.fin_issued_r[1], u_dut.commit_r[0], u_dut.commit_r[1]);
-        $display("pointers hdr %0d rd %0d cmb %0d done %0d, reads %0d writes %0d",
-                 u_dut.hdr_ptr_r, u_dut.rd_ptr_r, u_dut.cmb_ptr_r, u_dut.done_ptr_r,
-                 u_dut.rd_out_r, u_dut.wr_out_r);
+                  "maps %0d/%0d commit %0d/%0d"}, u_dut.valid_r, u_dut.u_hdr_rd.hdr_done_r,
+                   u_dut.u_seq.cmb_done_r, u_dut.u_commit.upd_r[0], u_dut.u_commit.upd_r[1],
+                   u_dut.u_commit.pend_r[0], u_dut.u_commit.pend_r[1], u_dut.u_commit.fin_issued_r[0],
+                   u_dut.u_commit.fin_issued_r[1], u_dut.u_commit.commit_r[0], u_dut.u_commit.commit_r[1]);
+        $display("pointers hdr %0d rd %0d cmb %0d done %0d, reads %0d writes %0d", u_dut.u_hdr_rd.hdr_ptr_r,
+                 u_dut.u_seq.rd_ptr_r, u_dut.u_seq.cmb_ptr_r, u_dut.u_commit.done_ptr_r,
+                 u_dut.u_axi.rd_out_r, u_dut.u_axi.wr_out_r);
         $fatal(1, "jobs did not finish: %0d outcomes pending", done_q.size());
       end
     end
@@ -973,7 +984,7 @@ module ym_harq_tb;
       for (int unsigned r = 0; r < j.num_cb; r++) begin
         logic [CB_COLS-1:0] map;
         map = ref_map(j, r);
-        if (u_mem.peek(j.hbase + 1 + r / 4)[(r % 4)*128+:128] != 128'(map)) begin
+        if (u_mem.peek(j.hbase + 1 + r / 4) [(r%4)*128+:128] != 128'(map)) begin
           $error("stored map of buffer %h block %0d differs", j.hbase, r);
           errors++;
         end
@@ -993,7 +1004,7 @@ module ym_harq_tb;
     end
   endtask
 
-  job_t last_of [longint];
+  job_t last_of[longint];
 
   task automatic note(job_t j);
     last_of[j.hbase] = j;
@@ -1016,8 +1027,7 @@ module ym_harq_tb;
   endtask
 
   // First transmission, then a chase retransmission right behind it
-  task automatic test_chase(longint base, int unsigned zc, int unsigned num_cb, bit bg2,
-                            bit compand);
+  task automatic test_chase(longint base, int unsigned zc, int unsigned num_cb, bit bg2, bit compand);
     job_t a;
     job_t b;
     a = make_job(base, zc, num_cb, bg2, 1'b0, compand, 1'b1);
@@ -1039,9 +1049,24 @@ module ym_harq_tb;
       int unsigned zcs [8] = '{2, 15, 36, 64, 100, 208, 320, 384};
       k = $urandom_range(0, 2);
       if ($urandom_range(0, 99) < 15) ndi_of[k] = !ndi_of[k];
-      j = make_job(bases[k], zcs[$urandom_range(0, 7)], $urandom_range(1, (k == 2) ? 24 : 3),
-                   $urandom_range(0, 1), ndi_of[k], $urandom_range(0, 1),
-                   $urandom_range(0, 99) < 85);
+      j = make_job(
+          bases[k],
+          zcs[$urandom_range(
+              0, 7
+          )],
+          $urandom_range(
+              1, (k == 2) ? 24 : 3
+          ),
+          $urandom_range(
+              0, 1
+          ),
+          ndi_of[k],
+          $urandom_range(
+              0, 1
+          ),
+          $urandom_range(
+              0, 99) < 85
+      );
       if (last_of.exists(bases[k]) && $urandom_range(0, 99) < 60) begin
         job_t p;
         p = last_of[bases[k]];
@@ -1150,14 +1175,12 @@ module ym_harq_tb;
     submit(b, 25);
     note(b);
     wait_all();
-    $display("rate: %0d blocks, %0d cycles, %0d HARQ beats moved, %0.1f cycles per block",
-             b.num_cb, cycle - t0 - 20, u_mem.rd_beats + u_mem.wr_beats - beats0,
-             real'(cycle - t0 - 20) / b.num_cb);
+    $display("rate: %0d blocks, %0d cycles, %0d HARQ beats moved, %0.1f cycles per block", b.num_cb,
+             cycle - t0 - 20, u_mem.rd_beats + u_mem.wr_beats - beats0, real'(cycle - t0 - 20) / b.num_cb);
     $display("rate: combined words from cycle %0d to %0d, %0.1f cycles per block of 150 words",
              first_word_time[b.tag], last_word_time[b.tag],
              real'(last_word_time[b.tag] - first_word_time[b.tag]) / b.num_cb);
-    $display("rate: at most %0d reads and %0d writes outstanding", u_mem.rd_out_max,
-             u_mem.wr_out_max);
+    $display("rate: at most %0d reads and %0d writes outstanding", u_mem.rd_out_max, u_mem.wr_out_max);
     if (real'(last_word_time[b.tag] - first_word_time[b.tag]) / b.num_cb > 190.0) begin
       $error("HARQ combine takes %0.1f cycles per block",
              real'(last_word_time[b.tag] - first_word_time[b.tag]) / b.num_cb);
@@ -1172,15 +1195,15 @@ module ym_harq_tb;
 
   // Check the header state that a job left in memory
   task automatic expect_state(job_t j, logic [1:0] state, string what);
-    if (u_mem.peek(j.hbase)[1:0] != state) begin
-      $error("%s: header state %0d, expected %0d", what, u_mem.peek(j.hbase)[1:0], state);
+    if (u_mem.peek(j.hbase) [1:0] != state) begin
+      $error("%s: header state %0d, expected %0d", what, u_mem.peek(j.hbase) [1:0], state);
       errors++;
     end
   endtask
 
   // A transport block and its chase on one buffer, the chase right behind it
-  task automatic test_header_run(longint base, int unsigned zc, int unsigned num_cb, bit bg2,
-                                 bit compand, int unsigned min_splits);
+  task automatic test_header_run(longint base, int unsigned zc, int unsigned num_cb, bit bg2, bit compand,
+                                 int unsigned min_splits);
     job_t a;
     job_t b;
     int unsigned splits;
@@ -1195,16 +1218,15 @@ module ym_harq_tb;
     wait_all();
     expect_state(b, HARQ_VALID, "header run");
     if (map_splits_seen - splits < min_splits) begin
-      $error("map run at offset %0d with C %0d split %0d times, expected %0d", base % 16,
-             num_cb, map_splits_seen - splits, min_splits);
+      $error("map run at offset %0d with C %0d split %0d times, expected %0d", base % 16, num_cb,
+             map_splits_seen - splits, min_splits);
       errors++;
     end
   endtask
 
   // A VALID buffer, then a chase whose write at beat err_beat (after skip
   // clean passes) fails, then a chase that must flush
-  task automatic test_header_err(longint base, int unsigned num_cb, longint err_beat, int skip,
-                                 bit map_err);
+  task automatic test_header_err(longint base, int unsigned num_cb, longint err_beat, int skip, bit map_err);
     job_t p;
     job_t a;
     job_t b;
@@ -1227,8 +1249,7 @@ module ym_harq_tb;
       errors++;
       u_mem.err_wr_beat = -1;
     end
-    expect_state(a, HARQ_UPDATING, map_err ? "after a failed map burst"
-                                           : "after a failed VALID write");
+    expect_state(a, HARQ_UPDATING, map_err ? "after a failed map burst" : "after a failed VALID write");
     b = p;
     b.tag = next_tag;
     next_tag++;
@@ -1331,7 +1352,7 @@ module ym_harq_tb;
       submit(j, 10);
       note(j);
       wait_all();
-      if (u_mem.peek(j.hbase)[1:0] != HARQ_UPDATING) begin
+      if (u_mem.peek(j.hbase) [1:0] != HARQ_UPDATING) begin
         $error("header not left UPDATING after a failed data write");
         errors++;
       end
@@ -1414,7 +1435,7 @@ module ym_harq_tb;
         $error("outputs active right after the soft reset");
         errors++;
       end
-      if (u_mem.peek(j.hbase)[1:0] == HARQ_VALID) begin
+      if (u_mem.peek(j.hbase) [1:0] == HARQ_VALID) begin
         $display("ym_harq: note: the job reached its VALID header before the reset");
       end
       stop_drivers = 1'b0;
@@ -1509,8 +1530,8 @@ module ym_harq_tb;
     test_random(40);
     compare_all();
 
-    $display("ym_harq: %0d words checked, %0d outcomes, %0d map bursts, %0d split", words_checked,
-             jobs_done, map_bursts_seen, map_splits_seen);
+    $display("ym_harq: %0d words checked, %0d outcomes, %0d map bursts, %0d split", words_checked, jobs_done,
+             map_bursts_seen, map_splits_seen);
     if (errors != 0) $fatal(1, "ym_harq: %0d errors", errors);
     $display("PASS ym_harq");
     $finish;

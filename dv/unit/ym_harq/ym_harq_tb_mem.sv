@@ -92,9 +92,8 @@ module ym_harq_tb_mem
   endfunction
 
   // Check burst legality at the address handshake
-  function automatic void check_burst(string kind, logic [AXI_ADDR_W-1:0] addr,
-                                      logic [AXI_LEN_W-1:0] len, logic [2:0] size,
-                                      logic [1:0] burst);
+  function automatic void check_burst(string kind, logic [AXI_ADDR_W-1:0] addr, logic [AXI_LEN_W-1:0] len,
+                                      logic [2:0] size, logic [1:0] burst);
     longint first;
     longint last;
     first = longint'(addr >> 6);
@@ -135,7 +134,7 @@ module ym_harq_tb_mem
         b.err = (err_rd_beat >= 0) && hits(b.beat, b.len, err_rd_beat);
         if (b.err) begin
           err_rd_beat = -1;
-          for (int i = 0; i < b.len; i++) rd_err_beats[b.beat + i] = 1'b1;
+          for (int i = 0; i < b.len; i++) rd_err_beats[b.beat+i] = 1'b1;
         end
         rq.push_back(b);
         rd_out++;
@@ -196,13 +195,12 @@ module ym_harq_tb_mem
           w_data.push_back(i_wdata);
           wr_beats++;
           last_busy = now;
-          if (i_wlast != (w_index == wq[0].len - 1)) $error("WLAST at beat %0d of %0d", w_index,
-                                                            wq[0].len);
+          if (i_wlast != (w_index == wq[0].len - 1)) $error("WLAST at beat %0d of %0d", w_index, wq[0].len);
           if (i_wlast) begin
             burst_t b;
             b = wq.pop_front();
             if (!b.err) begin
-              for (int i = 0; i < b.len; i++) mem[b.beat + i] = w_data[i];
+              for (int i = 0; i < b.len; i++) mem[b.beat+i] = w_data[i];
             end
             w_data.delete();
             b.due = now + latency();
