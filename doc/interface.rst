@@ -353,7 +353,12 @@ Completion ``i`` is at ``CMPL_BASE + 256 i`` and is written as one 4-beat
 burst with every strobe set. The completion ring is full when
 (``CMPL_PROD`` + 1) mod ``CMPL_SIZE`` = ``CMPL_CONS``. A completion is
 written only when the ring is not full and only after every output write
-and every HARQ write of its transport block has its response.
+and every HARQ write of its transport block has its response. It is also
+written only after the TLAST of the transport block's packet has been
+accepted. This holds even when every code block has already been decoded,
+for example when the last block passes in a pre-iteration while the rest of
+its packet is still arriving, and after a long packet whose tail is
+dropped.
 ``CMPL_PROD`` advances after the completion write's own response, and
 ``IRQ_STATUS.CMPL`` is set in the same cycle.
 
@@ -544,6 +549,20 @@ where Nf = max(0, min(Ncb, K - 2 Zc) - (K' - 2 Zc)) is the number of filler
 positions below Ncb. kernel_final decides whether pre-iterations run
 (see Decoder), and it depends only on the descriptor.
 
+Columns of a block are passed on to combining and the channel buffer in
+ascending CB column order, every kernel column (CB columns 0 to 23 for BG1,
+0 to 11 for BG2) and every received column. A block that is not
+kernel_final is passed on after its last segment has been added. A
+kernel_final block is passed on in two parts. Its kernel columns go as soon
+as every index e below the kernel end has been added, that is when every
+row has passed the end of the kernel, while the rest of the block is still
+being recovered. The kernel end is min(Ncb, 24 Zc) - Nf for BG1 and
+min(Ncb, 12 Zc) - Nf for BG2, the index of the first position after the
+kernel columns. Its other columns follow after its last segment. Because all rows of a block
+advance together, the kernel is complete late in the block when qm is
+above 1, and the overlap is largest for qm 1 or 2 with E / qm beyond the
+kernel end. The values passed on never depend on this timing.
+
 HARQ soft buffer
 ----------------
 
@@ -706,6 +725,16 @@ The decoder sees ch = sat31(combined) at every received or stored position,
 punctured base-graph columns 0 and 1. Fillers are +31 only here. In the
 soft buffer, the combined values and the HARQ buffer they are 0.
 
+The channel buffer has two sides, each holding the channel values of one
+block, and blocks are loaded into them in turn. A kernel_final block is
+offered to the decoder as soon as its last kernel column is in the buffer
+(see Early start under Decoder). Every other block is offered when all its
+columns are in the buffer. A side is complete once every column of its
+block is in the buffer, and its extension columns are read only then. A
+side takes the next block only after the decoder has released it and its
+load is complete, so a block that passes in a pre-iteration holds its side
+until its extension columns have arrived.
+
 Decoder
 -------
 
@@ -779,6 +808,14 @@ Per row and lane, in the rotated frame in which row lane l sees column lane
   ch + c2v_new for the extension column, a sum taken without saturation
   (-62 to 62).
 
+The descriptor chooses the mode for each job. Normalized min-sum is the
+mode for BG1. For BG2 at low code rate you should select offset min-sum
+with ``ms_offset`` 2 (half an LLR unit when one channel step is 0.25),
+because normalized min-sum at 0.75 is more than 0.3 dB from belief
+propagation there even in floating point, and the floor in s(m) recovers
+only part of that. The measured figures are in *Error-rate comparison*,
+section Results.
+
 Termination
 ~~~~~~~~~~~
 
@@ -804,6 +841,17 @@ the four core rows in the order they have in a full iteration, and its
 verdict covers those rows. A passing pre-iteration ends the block.
 Otherwise the full iterations follow with the state the pre-iterations
 left. Without ``early_term`` no pre-iteration runs.
+
+Early start. The decoder can take a kernel-final block as soon as its
+kernel columns are in the channel buffer, while the extension columns are
+still being loaded. It then runs the pre-iterations and the core rows of
+the first full iteration at once, and holds the first extension layer of
+the block until the load of the block's side is complete. No extension
+column of a side is read before its load is complete. A block that passes
+in a pre-iteration ends without any extension layer, and its side is
+released even if its load has not yet ended. The hold only delays layers,
+so the number of pre-iterations, the decoded bits, the iteration count and
+crc_ok never depend on when the LLRs arrive.
 
 Iteration count. The per-block status reports the iterations run,
 pre-iterations included, and crc_ok, the CRC check of the result. A block

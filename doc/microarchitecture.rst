@@ -47,6 +47,13 @@ word of the block. ym_harq inserts the columns valid only in the stored map
 at their place in the column order, so ym_chbuf sees every kernel column
 and every column of stored OR received in ascending order.
 
+A kernel_final block drains in two parts. The block header and the kernel
+columns go out as soon as the fill has written every position below the
+kernel end, while the rest of the block is still being received, and the
+drain then waits at the first extension column until the fill ends. The
+fill keeps priority on the soft-buffer read ports, and the drain takes a
+bank only in a cycle in which the fill does not read it.
+
 Channel-buffer read ports
 -------------------------
 
@@ -58,6 +65,14 @@ bits 6 l + 5 to 6 l) in the next cycle. Punctured columns 0 and 1 are not
 stored, and the decoder supplies zeros for them itself. ``i_dec_release``
 with ``i_dec_release_side`` hands a side back after the decoder has read the
 last value it needs.
+
+``o_side_complete`` has one bit per side, high while the side holds a block
+whose last column is written. A kernel_final block is offered on
+``dec_blk`` once its last kernel column is written, so the decoder can own a
+side whose extension columns are still loading. ym_sched holds the first
+circulant of every extension layer until the bit of its side is high, so
+port 1 never reads an incomplete side. A release can come before the load
+ends, and the side is then freed when its last column is written.
 
 Soft reset
 ----------

@@ -12,7 +12,8 @@ module ym_sched_iter_prove
   input logic         i_iss_stall,
   input logic         i_flush_valid,
   input logic         i_flush_tag,
-  input logic [1:0]   i_handed_off
+  input logic [1:0]   i_handed_off,
+  input logic [1:0]   i_side_complete
 );
 
   ym_cb_ctx_t              blk_ctx [2];
@@ -55,6 +56,7 @@ module ym_sched_iter_prove
     .i_flush_valid(i_flush_valid),
     .i_flush_tag(i_flush_tag),
     .i_handed_off(i_handed_off),
+    .i_side_complete(i_side_complete),
     .o_dec_release(),
     .o_dec_release_side(),
     .o_busy()
@@ -73,8 +75,7 @@ module ym_sched_iter_prove
     return ITER_CNT_W'(ctx.max_iter) + ITER_CNT_W'(ctx.pre_iter);
   endfunction
 
-  function automatic logic in_bound(input logic [ITER_CNT_W-1:0] iter,
-                                    input logic [ITER_CNT_W-1:0] limit);
+  function automatic logic in_bound(input logic [ITER_CNT_W-1:0] iter, input logic [ITER_CNT_W-1:0] limit);
     return (iter >= ITER_CNT_W'(1)) && (iter <= limit);
   endfunction
 
@@ -101,14 +102,15 @@ module ym_sched_iter_prove
         assert (u_sched.gen_limit_r == ITER_CNT_W'(blk_ctx[u_sched.gen_tag_r].max_iter) +
                                        ITER_CNT_W'(u_sched.gen_pre_r));
         assert (u_sched.gen_pre_r <= blk_ctx[u_sched.gen_tag_r].pre_iter);
-        if (u_sched.gen_pos_r == '0) begin
+        if (u_sched.gen_iter_first_r) begin
           assert (u_sched.gen_row_r == LAYER_ROW[u_sched.gen_bg2_r][0]);
           assert (u_sched.gen_deg_r == ROW_DEG[u_sched.gen_bg2_r][LAYER_ROW[u_sched.gen_bg2_r][0]]);
           assert (u_sched.gen_k_r < u_sched.gen_deg_r);
+          assert (!u_sched.gen_ext_r && !u_sched.gen_last_r);
         end
       end
       if (u_sched.gen_blk_first_r) begin
-        assert (u_sched.gen_active_r && (u_sched.gen_k_r == '0) && (u_sched.gen_pos_r == '0));
+        assert (u_sched.gen_active_r && (u_sched.gen_k_r == '0) && u_sched.gen_iter_first_r);
       end
     end
   end
@@ -127,15 +129,13 @@ module ym_sched_iter_prove
       if (u_sched.mod_valid_r) begin
         assert (in_bound(u_sched.mod_circ_r.iter, bound(blk_ctx[u_sched.mod_circ_r.tag])));
         if (u_sched.mod_circ_r.tag != u_sched.gen_tag_r) begin
-          assert (u_sched.gen_active_r && (u_sched.gen_pos_r == '0) &&
-                  (u_sched.gen_k_r <= DEG_W'(1)));
+          assert (u_sched.gen_active_r && u_sched.gen_iter_first_r && (u_sched.gen_k_r <= DEG_W'(1)));
         end
       end
       if (u_sched.iss_valid_r) begin
         assert (in_bound(u_sched.iss_circ_r.iter, bound(blk_ctx[u_sched.iss_circ_r.tag])));
         if (u_sched.iss_circ_r.tag != u_sched.gen_tag_r) begin
-          assert (u_sched.gen_active_r && (u_sched.gen_pos_r == '0) &&
-                  (u_sched.gen_k_r <= DEG_W'(2)));
+          assert (u_sched.gen_active_r && u_sched.gen_iter_first_r && (u_sched.gen_k_r <= DEG_W'(2)));
         end
       end
     end

@@ -18,6 +18,8 @@ rtl/front/ym_ingress_deint.sv
 rtl/front/ym_ingress.sv
 rtl/front/ym_rrec_colmap.sv
 rtl/front/ym_rrec_drain.sv
+rtl/front/ym_rrec_walk.sv
+rtl/front/ym_rrec_rmw.sv
 rtl/front/ym_rrec.sv
 rtl/front/ym_chbuf.sv
 rtl/dec/ym_shift.sv
@@ -27,11 +29,16 @@ rtl/dec/ym_cnu.sv
 rtl/dec/ym_app.sv
 rtl/dec/ym_term.sv
 rtl/dec/ym_dec.sv
+rtl/front/ym_harq_pkg.sv
 rtl/front/ym_harq_unpack.sv
 rtl/front/ym_harq_pack.sv
 rtl/front/ym_harq_comb.sv
 rtl/front/ym_harq_rd.sv
 rtl/front/ym_harq_wr.sv
+rtl/front/ym_harq_axi.sv
+rtl/front/ym_harq_hdr_rd.sv
+rtl/front/ym_harq_seq.sv
+rtl/front/ym_harq_commit.sv
 rtl/front/ym_harq.sv
 rtl/out/ym_crc_tb.sv
 rtl/out/ym_out_pack.sv

@@ -172,6 +172,7 @@ module ym_top
   logic [Z_MAX*CH_W-1:0] ch_rd1_data;
   logic dec_release;
   logic dec_release_side;
+  logic [1:0] side_complete;
 
   // Host write requests
   logic out_awvalid;
@@ -436,7 +437,8 @@ module ym_top
     .i_ch_rd1_col(ch_rd1_col),
     .o_ch_rd1_data(ch_rd1_data),
     .i_dec_release(dec_release),
-    .i_dec_release_side(dec_release_side)
+    .i_dec_release_side(dec_release_side),
+    .o_side_complete(side_complete)
   );
 
   // Layered decoder
@@ -458,6 +460,7 @@ module ym_top
     .o_ch_rd1_side(ch_rd1_side),
     .o_ch_rd1_col(ch_rd1_col),
     .i_ch_rd1_data(ch_rd1_data),
+    .i_side_complete(side_complete),
     .o_dec_release(dec_release),
     .o_dec_release_side(dec_release_side),
     .o_dec_res_valid(dec_res_valid),

@@ -25,6 +25,7 @@ module ym_dec
   output logic o_ch_rd1_side,
   output logic [COL_W-1:0] o_ch_rd1_col,
   input  logic [Z_MAX*CH_W-1:0] i_ch_rd1_data,
+  input  logic [1:0] i_side_complete,
   output logic o_dec_release,
   output logic o_dec_release_side,
 
@@ -178,6 +179,7 @@ module ym_dec
     .i_flush_valid(flush_valid),
     .i_flush_tag(flush_tag),
     .i_handed_off(handed_off),
+    .i_side_complete(i_side_complete),
     .o_dec_release(o_dec_release),
     .o_dec_release_side(o_dec_release_side),
     .o_busy(sched_busy)
@@ -352,8 +354,12 @@ module ym_dec
 
 `ifndef SYNTHESIS
   // Kernel and extension reads never meet, because a pair only runs after the core rows
-  a_channel_ports: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst_clear)
-    !(o_ch_rd0_en && o_ch_rd1_en));
+  a_channel_ports :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst_clear) !(o_ch_rd0_en && o_ch_rd1_en));
+  // The extension bank of a side is read only once its load is complete
+  a_rd1_complete :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst_clear)
+    o_ch_rd1_en |-> i_side_complete[o_ch_rd1_side]);
 `endif
 
 endmodule

@@ -61,7 +61,8 @@ module ym_sched
   input  logic i_flush_tag,
   input  logic [1:0] i_handed_off,
 
-  // Channel-buffer release
+  // Channel-buffer side state and release
+  input  logic [1:0] i_side_complete,
   output logic o_dec_release,
   output logic o_dec_release_side,
 
@@ -70,6 +71,8 @@ module ym_sched
 
   localparam int unsigned SIGN_AW = $clog2(SIGN_DEPTH);
   localparam int unsigned POS_W = ROW_W;
+  localparam int unsigned POS_SPAN = 1 << POS_W;
+  localparam int unsigned MIN_GROUP_LEN = 3;
 
   // Sum the kernel degrees of the rows above a row
   function automatic logic [SIGN_AW-1:0] sign_base(input logic graph, input int unsigned row);
@@ -79,20 +82,29 @@ module ym_sched
     return SIGN_AW'(sum);
   endfunction
 
-  // Tables in read order, so that one lookup gives each field of a circulant
-  logic [COL_W-1:0] read_col [NUM_GRAPHS][MAX_ROWS][MAX_DEG];
-  logic [ZC_W-1:0] read_value [NUM_GRAPHS][NUM_SETS][MAX_ROWS][MAX_DEG];
-  logic [SIGN_AW-1:0] read_sign [NUM_GRAPHS][MAX_ROWS][MAX_DEG];
+  // Sign-store address of the first circulant of each row
+  logic [SIGN_AW-1:0] row_base[NUM_GRAPHS][MAX_ROWS];
 
-  for (genvar g = 0; g < int'(NUM_GRAPHS); g++) begin : g_graph
-    for (genvar r = 0; r < int'(MAX_ROWS); r++) begin : g_row
+  for (genvar g = 0; g < int'(NUM_GRAPHS); g++) begin : g_base_graph
+    for (genvar r = 0; r < int'(MAX_ROWS); r++) begin : g_base_row
       localparam logic [SIGN_AW-1:0] BASE = sign_base(1'(g), r);
-      for (genvar k = 0; k < int'(MAX_DEG); k++) begin : g_read
-        assign read_col[g][r][k] = ROW_COL[g][r][READ_SLOT[g][r][k]];
-        assign read_sign[g][r][k] = BASE + SIGN_AW'(READ_SLOT[g][r][k]);
-        for (genvar i = 0; i < int'(NUM_SETS); i++) begin : g_set
-          assign read_value[g][i][r][k] = ROW_SHIFT[g][i][r][READ_SLOT[g][r][k]];
-        end
+      assign row_base[g][r] = BASE;
+    end
+  end
+
+  // Row and degree at each layer position. The tables span every value of a position index,
+  // and the unused positions read as zero.
+  logic [ROW_W-1:0] pos_row [NUM_GRAPHS][POS_SPAN];
+  logic [DEG_W-1:0] pos_deg [NUM_GRAPHS][POS_SPAN];
+
+  for (genvar g = 0; g < int'(NUM_GRAPHS); g++) begin : g_pos_graph
+    for (genvar p = 0; p < int'(POS_SPAN); p++) begin : g_pos
+      if (p < int'(NUM_ROWS[g])) begin : g_used
+        assign pos_row[g][p] = LAYER_ROW[g][p];
+        assign pos_deg[g][p] = ROW_DEG[g][LAYER_ROW[g][p]];
+      end else begin : g_unused
+        assign pos_row[g][p] = '0;
+        assign pos_deg[g][p] = '0;
       end
     end
   end
@@ -109,27 +121,39 @@ module ym_sched
     return map;
   endfunction
 
-  // Extension rows that share no column, by graph and row. This is the test of the package's
-  // disjoint_rows, formed from one column map per row because evaluating disjoint_rows for
-  // every row takes the linter and the simulator minutes. The maps are constant, so the
-  // table reduces to constants.
-  logic [MAX_ROWS-1:0] disjoint_map [NUM_GRAPHS][MAX_ROWS];
+  // Extension layers that share no column, by graph and layer position. This is the test of
+  // the package's disjoint_rows, formed from one column map per row because evaluating
+  // disjoint_rows for every row takes the linter and the simulator minutes. The maps are
+  // constant, so the table reduces to constants.
+  logic [POS_SPAN-1:0] pos_disjoint[NUM_GRAPHS][POS_SPAN];
+
+  // An extension row at a layer position
+  function automatic bit ext_position(input logic graph, input logic [POS_W-1:0] pos);
+    return LAYER_ROW[graph][pos] >= ROW_W'(CORE_ROWS);
+  endfunction
 
   if (DUAL_ISSUE) begin : g_disjoint
-    logic [COLS-1:0] row_map [NUM_GRAPHS][MAX_ROWS];
+    logic [COLS-1:0] pos_map[NUM_GRAPHS][MAX_ROWS];
 
     for (genvar g = 0; g < int'(NUM_GRAPHS); g++) begin : g_graph
-      for (genvar r = 0; r < int'(MAX_ROWS); r++) begin : g_row
-        assign row_map[g][r] = row_columns(1'(g), ROW_W'(r));
-        for (genvar o = 0; o < int'(MAX_ROWS); o++) begin : g_other
-          localparam bit EXT = (r >= CORE_ROWS) && (o >= CORE_ROWS) && (r != o) &&
-                               (r < int'(NUM_ROWS[g])) && (o < int'(NUM_ROWS[g]));
-          assign disjoint_map[g][r][o] = EXT && ((row_map[g][r] & row_map[g][o]) == '0);
+      for (genvar p = 0; p < int'(POS_SPAN); p++) begin : g_pos
+        if (p < int'(NUM_ROWS[g])) begin : g_used
+          assign pos_map[g][p] = row_columns(1'(g), LAYER_ROW[g][p]);
+          for (genvar o = 0; o < int'(NUM_ROWS[g]); o++) begin : g_other
+            localparam bit EXT = ext_position(1'(g), POS_W'(p)) && ext_position(1'(g), POS_W'(o)) && (p != o);
+            assign pos_disjoint[g][p][o] = EXT && ((pos_map[g][p] & pos_map[g][o]) == '0);
+          end
+          assign pos_disjoint[g][p][POS_SPAN-1:NUM_ROWS[g]] = '0;
+        end else begin : g_unused
+          if (p < int'(MAX_ROWS)) begin : g_no_row
+            assign pos_map[g][p] = '0;
+          end
+          assign pos_disjoint[g][p] = '0;
         end
       end
     end
   end else begin : g_no_pairs
-    assign disjoint_map = '{default: '0};
+    assign pos_disjoint = '{default: '0};
   end
 
   // Next block
@@ -153,7 +177,6 @@ module ym_sched
   logic [MAX_ROWS-1:0] gen_act_r;
   logic [MAX_ROWS-1:0] gen_core_r;
   logic [ITER_CNT_W-1:0] gen_iter_r;
-  logic [POS_W-1:0] gen_pos_r;
   logic [ROW_W-1:0] gen_row_r;
   logic [DEG_W-1:0] gen_deg_r;
   logic [ROW_W-1:0] gen_row2_r;
@@ -164,16 +187,27 @@ module ym_sched
   logic [DEG_W-1:0] gen_k_r;
   logic gen_iter_first_r;
   logic gen_blk_first_r;
+  logic gen_ext_r;
+  logic gen_last_r;
+  logic gen_hold;
+  logic gen_drop;
   logic [1:0] flush_r;
 
-  // Next group lookahead
-  logic [POS_W-1:0] look_pos_r;
-  logic look_none_r;
-  logic [POS_W-1:0] look2_pos;
-  logic look_pair;
-  logic [ROW_W-1:0] look_row [2];
-  logic [DEG_W-1:0] look_deg [2];
-  logic look_swap;
+  // Active positions after the current group, and the next group one group ahead
+  logic [MAX_ROWS-1:0] rem_r;
+  logic [MAX_ROWS-1:0] first_map;
+  logic [POS_W-1:0] next_pos_r;
+  logic [POS_W-1:0] next2_pos_r;
+  logic next2_valid_r;
+  logic next3_valid_r;
+  logic [1:0] look_stage_r;
+  logic [ROW_W-1:0] look_row_r [2];
+  logic [DEG_W-1:0] look_deg_r [2];
+  logic look_pair_r;
+  logic [DEG_W-1:0] look_len_r;
+  logic look_ext_r;
+  logic look_last_r;
+  logic [MAX_ROWS-1:0] look_rest_r;
 
   // Pipeline stages
   logic adv;
@@ -246,6 +280,10 @@ module ym_sched
 
   logic [1:0] release_pipe_r;
   logic [1:0] release_side_r;
+  logic drop_wait_r;
+  logic drop_tag_r;
+  logic drop_side_r;
+  logic drop_done;
 
   // Block parameter bank
   ym_cb_ctx_t ctx_r [2];
@@ -256,26 +294,34 @@ module ym_sched
   // Accept the next block into a holding register
   assign o_dec_blk_ready = !nxt_valid_r && i_rst_n && !i_srst_clear;
 
+  // Hold an extension group at its first circulant while the side still loads. A block that
+  // passed meanwhile ends there without another circulant.
+  assign gen_hold = gen_active_r && gen_ext_r && (gen_k_r == '0) &&
+                    !i_side_complete[side_r[gen_tag_r]];
+  assign gen_drop = gen_hold && flush_r[gen_tag_r];
+
   // Start a block when the generator is free or ends its block now
   assign gen_len = DUAL_ISSUE ? gen_len_r : gen_deg_r;
-  assign gen_layer_end = gen_active_r && adv && (gen_k_r == gen_len - 1'b1);
+  assign gen_emit = gen_active_r && adv && !gen_hold;
+  assign gen_layer_end = gen_emit && (gen_k_r == gen_len - 1'b1);
   assign gen_blk_end = gen_layer_end &&
-                       (flush_r[gen_tag_r] || (look_none_r && (gen_iter_r == gen_limit_r)));
-  assign gen_start = nxt_valid_r && (!gen_active_r || gen_blk_end) && adv;
-  assign gen_emit = gen_active_r && adv;
+                       (flush_r[gen_tag_r] || (gen_last_r && (gen_iter_r == gen_limit_r)));
+  assign gen_start = nxt_valid_r && (!gen_active_r || gen_blk_end || gen_drop) && adv;
 
   // Find the active layer positions of a block
   function automatic logic [MAX_ROWS-1:0] active_positions(input logic bg2,
-                                                          input logic [EXT_ROWS-1:0] active_ext);
-    logic [MAX_ROWS-1:0] map;
-    for (int p = 0; p < int'(MAX_ROWS); p++) begin
-      logic [ROW_W-1:0] row;
-      row = LAYER_ROW[bg2][p];
-      if (p >= int'(NUM_ROWS[bg2])) map[p] = 1'b0;
-      else if (row < ROW_W'(CORE_ROWS)) map[p] = 1'b1;
-      else map[p] = active_ext[row-ROW_W'(CORE_ROWS)];
+                                                           input logic [EXT_ROWS-1:0] active_ext);
+    logic [MAX_ROWS-1:0] map[NUM_GRAPHS];
+    for (int g = 0; g < int'(NUM_GRAPHS); g++) begin
+      for (int p = 0; p < int'(MAX_ROWS); p++) begin
+        map[g][p] = 1'b0;
+        if (p < int'(NUM_ROWS[g])) begin
+          if (LAYER_ROW[g][p] < ROW_W'(CORE_ROWS)) map[g][p] = 1'b1;
+          else map[g][p] = active_ext[int'(LAYER_ROW[g][p])-int'(CORE_ROWS)];
+        end
+      end
     end
-    return map;
+    return bg2 ? map[1] : map[0];
   endfunction
 
   // Find the core-row layer positions of a graph
@@ -297,15 +343,14 @@ module ym_sched
     return exp;
   endfunction
 
-  // Look up the first active position above a position
-  function automatic logic [POS_W:0] next_position(input logic [MAX_ROWS-1:0] act,
-                                                   input logic [POS_W-1:0] pos);
-    logic [POS_W:0] found;
-    found = {1'b1, POS_W'(0)};
-    for (int p = int'(MAX_ROWS) - 1; p >= 0; p--) begin
-      if (act[p] && (POS_W'(p) > pos)) found = {1'b0, POS_W'(p)};
+  // Encode a one-hot position
+  function automatic logic [POS_W-1:0] hot_index(input logic [MAX_ROWS-1:0] hot);
+    logic [POS_W-1:0] index;
+    index = '0;
+    for (int p = 0; p < int'(MAX_ROWS); p++) begin
+      if (hot[p]) index = index | POS_W'(p);
     end
-    return found;
+    return index;
   endfunction
 
   always_ff @(posedge i_clk) begin
@@ -328,7 +373,6 @@ module ym_sched
       gen_active_r <= 1'b0;
       gen_tag_r <= 1'b1;
       gen_iter_r <= '0;
-      gen_pos_r <= '0;
       gen_row_r <= '0;
       gen_deg_r <= '0;
       gen_row2_r <= '0;
@@ -339,45 +383,47 @@ module ym_sched
       gen_iter_first_r <= 1'b0;
       gen_blk_first_r <= 1'b0;
       gen_in_pre_r <= 1'b0;
+      gen_ext_r <= 1'b0;
+      gen_last_r <= 1'b0;
     end else if (gen_start) begin
       gen_active_r <= 1'b1;
       gen_tag_r <= !gen_tag_r;
       gen_in_pre_r <= (nxt_pre != 2'd0);
       gen_iter_r <= ITER_CNT_W'(1);
-      gen_pos_r <= '0;
-      gen_row_r <= LAYER_ROW[nxt_r.ctx.bg2][0];
-      gen_deg_r <= ROW_DEG[nxt_r.ctx.bg2][LAYER_ROW[nxt_r.ctx.bg2][0]];
+      gen_row_r <= pos_row[nxt_r.ctx.bg2][0];
+      gen_deg_r <= pos_deg[nxt_r.ctx.bg2][0];
       gen_pair_r <= 1'b0;
-      gen_len_r <= ROW_DEG[nxt_r.ctx.bg2][LAYER_ROW[nxt_r.ctx.bg2][0]];
+      gen_len_r <= pos_deg[nxt_r.ctx.bg2][0];
       gen_k_r <= '0;
       gen_iter_first_r <= 1'b1;
       gen_blk_first_r <= 1'b1;
-    end else if (gen_blk_end) begin
+      gen_ext_r <= 1'b0;
+      gen_last_r <= 1'b0;
+    end else if (gen_blk_end || gen_drop) begin
       gen_active_r <= 1'b0;
     end else if (gen_layer_end) begin
       gen_k_r <= '0;
       gen_blk_first_r <= 1'b0;
-      if (look_none_r) begin
+      if (gen_last_r) begin
         if (gen_iter_r == ITER_CNT_W'(gen_pre_r)) gen_in_pre_r <= 1'b0;
         gen_iter_r <= gen_iter_r + 1'b1;
-        gen_pos_r <= '0;
-        gen_row_r <= LAYER_ROW[gen_bg2_r][0];
-        gen_deg_r <= ROW_DEG[gen_bg2_r][LAYER_ROW[gen_bg2_r][0]];
+        gen_row_r <= pos_row[gen_bg2_r][0];
+        gen_deg_r <= pos_deg[gen_bg2_r][0];
         gen_pair_r <= 1'b0;
-        gen_len_r <= ROW_DEG[gen_bg2_r][LAYER_ROW[gen_bg2_r][0]];
+        gen_len_r <= pos_deg[gen_bg2_r][0];
         gen_iter_first_r <= 1'b1;
+        gen_ext_r <= 1'b0;
+        gen_last_r <= 1'b0;
       end else begin
-        gen_pos_r <= look_pair ? look2_pos : look_pos_r;
-        gen_row_r <= look_swap ? look_row[1] : look_row[0];
-        gen_deg_r <= look_swap ? look_deg[1] : look_deg[0];
-        gen_row2_r <= look_swap ? look_row[0] : look_row[1];
-        gen_deg2_r <= look_swap ? look_deg[0] : look_deg[1];
-        gen_pair_r <= look_pair;
-        if (!look_pair) gen_len_r <= look_deg[0];
-        else if (look_swap) gen_len_r <= look_deg[0] + 1'b1;
-        else if (look_deg[0] > look_deg[1]) gen_len_r <= look_deg[0];
-        else gen_len_r <= look_deg[1] + 1'b1;
+        gen_row_r <= look_row_r[0];
+        gen_deg_r <= look_deg_r[0];
+        gen_row2_r <= look_row_r[1];
+        gen_deg2_r <= look_deg_r[1];
+        gen_pair_r <= look_pair_r;
+        gen_len_r <= look_len_r;
         gen_iter_first_r <= 1'b0;
+        gen_ext_r <= look_ext_r;
+        gen_last_r <= look_last_r;
       end
     end else if (gen_emit) begin
       gen_k_r <= gen_k_r + 1'b1;
@@ -402,28 +448,87 @@ module ym_sched
     end
   end
 
-  // Find the next active layer position, among the core rows in a pre-iteration. Under dual
-  // issue the active position after it joins it when both are extension rows that share no
-  // column. Pairs are formed greedily along the active positions, because a group always
-  // starts at the first position that the previous group left.
-  always_comb begin
-    logic [POS_W:0] next;
-    logic [POS_W:0] next2;
-    logic [MAX_ROWS-1:0] map;
-    map = gen_in_pre_r ? gen_core_r : gen_act_r;
-    next = next_position(map, gen_pos_r);
-    look_pos_r = next[POS_W-1:0];
-    look_none_r = next[POS_W];
-    next2 = next_position(map, look_pos_r);
-    look2_pos = next2[POS_W-1:0];
-    look_row[0] = LAYER_ROW[gen_bg2_r][look_pos_r];
-    look_row[1] = LAYER_ROW[gen_bg2_r][look2_pos];
-    look_deg[0] = ROW_DEG[gen_bg2_r][look_row[0]];
-    look_deg[1] = ROW_DEG[gen_bg2_r][look_row[1]];
-    look_pair = DUAL_ISSUE && !next[POS_W] && !next2[POS_W] &&
-                disjoint_map[gen_bg2_r][look_row[0]][look_row[1]];
+  // Active positions of a block's first iteration, without position 0 that it starts with
+  assign first_map = (nxt_pre != 2'd0) ? core_positions(
+      nxt_r.ctx.bg2
+  ) & ~MAX_ROWS'(1) : active_positions(
+      nxt_r.ctx.bg2, nxt_r.active_ext
+  ) & ~MAX_ROWS'(1);
+
+  // Keep the active positions that the iteration has still to visit, among the core rows in a
+  // pre-iteration
+  always_ff @(posedge i_clk) begin
+    if (rst) begin
+      rem_r <= '0;
+    end else if (gen_start) begin
+      rem_r <= first_map;
+    end else if (gen_layer_end && !gen_blk_end) begin
+      if (!gen_last_r) begin
+        rem_r <= look_rest_r;
+      end else if (gen_in_pre_r && (gen_iter_r != ITER_CNT_W'(gen_pre_r))) begin
+        rem_r <= gen_core_r & ~MAX_ROWS'(1);
+      end else begin
+        rem_r <= gen_act_r & ~MAX_ROWS'(1);
+      end
+    end
+  end
+
+  // The next group is worked out in two register stages while the current group issues. A
+  // group issues at least MIN_GROUP_LEN circulants, so both stages are ready at its last one.
+  always_ff @(posedge i_clk) begin
+    if (rst || gen_start || gen_layer_end) begin
+      look_stage_r <= '0;
+    end else begin
+      look_stage_r <= {look_stage_r[0], 1'b1};
+    end
+  end
+
+  // Stage 1: find the first two remaining positions and whether a third remains
+  always_ff @(posedge i_clk) begin
+    logic [MAX_ROWS-1:0] below_one;
+    logic [MAX_ROWS-1:0] below_two;
+    for (int p = 0; p < int'(MAX_ROWS); p++) begin
+      below_one[p] = |(rem_r & ({MAX_ROWS{1'b1}} >> (int'(MAX_ROWS) - p)));
+    end
+    for (int p = 0; p < int'(MAX_ROWS); p++) begin
+      below_two[p] = |(rem_r & below_one & ({MAX_ROWS{1'b1}} >> (int'(MAX_ROWS) - p)));
+    end
+    next_pos_r <= hot_index(rem_r & ~below_one);
+    next2_pos_r <= hot_index(rem_r & below_one & ~below_two);
+    next2_valid_r <= |(rem_r & below_one);
+    next3_valid_r <= |(rem_r & below_two);
+  end
+
+  // Stage 2: form the group. Under dual issue the second position joins the first when both
+  // are extension rows that share no column. Pairs are formed greedily along the active
+  // positions, because a group always starts at the first position that the previous group
+  // left.
+  always_ff @(posedge i_clk) begin
+    logic [ROW_W-1:0] row [2];
+    logic [DEG_W-1:0] deg [2];
+    logic pair;
+    logic swap;
+    logic [MAX_ROWS-1:0] taken;
+    row[0] = pos_row[gen_bg2_r][next_pos_r];
+    row[1] = pos_row[gen_bg2_r][next2_pos_r];
+    deg[0] = pos_deg[gen_bg2_r][next_pos_r];
+    deg[1] = pos_deg[gen_bg2_r][next2_pos_r];
+    pair = DUAL_ISSUE && next2_valid_r && pos_disjoint[gen_bg2_r][next_pos_r][next2_pos_r];
     // Put the shorter row first when the pair would otherwise end both rows in one cycle
-    look_swap = look_pair && (look_deg[0] == look_deg[1] + 1'b1);
+    swap = pair && (deg[0] == deg[1] + 1'b1);
+    taken = (MAX_ROWS'(1) << next_pos_r) | (pair ? (MAX_ROWS'(1) << next2_pos_r) : '0);
+    look_row_r[0] <= swap ? row[1] : row[0];
+    look_deg_r[0] <= swap ? deg[1] : deg[0];
+    look_row_r[1] <= swap ? row[0] : row[1];
+    look_deg_r[1] <= swap ? deg[0] : deg[1];
+    look_pair_r <= pair;
+    if (!pair) look_len_r <= deg[0];
+    else if (swap) look_len_r <= deg[0] + 1'b1;
+    else if (deg[0] > deg[1]) look_len_r <= deg[0];
+    else look_len_r <= deg[1] + 1'b1;
+    look_ext_r <= (row[0] >= ROW_W'(CORE_ROWS));
+    look_last_r <= pair ? !next3_valid_r : !next2_valid_r;
+    look_rest_r <= rem_r & ~taken;
   end
 
   // Hold early-termination requests until the layer boundary
@@ -458,7 +563,7 @@ module ym_sched
     gen_part[0].k = gen_part[0].act ? gen_k_r : '0;
     gen_part[0].first = (gen_k_r == '0);
     gen_part[0].last = (gen_k_r == gen_deg_r - 1'b1);
-    gen_part[0].iter_last = look_none_r && !gen_pair_r;
+    gen_part[0].iter_last = gen_last_r && !gen_pair_r;
 
     // The second slot trails the first by one cycle
     gen_part[1].act = DUAL_ISSUE && gen_pair_r && (gen_k_r != '0) && (gen_k_r <= gen_deg2_r);
@@ -466,7 +571,7 @@ module ym_sched
     gen_part[1].k = gen_part[1].act ? gen_k_r - 1'b1 : '0;
     gen_part[1].first = (gen_k_r == DEG_W'(1));
     gen_part[1].last = (gen_k_r == gen_deg2_r);
-    gen_part[1].iter_last = look_none_r;
+    gen_part[1].iter_last = gen_last_r;
   end
 
   // Pipeline valid bits and shared fields
@@ -489,15 +594,40 @@ module ym_sched
 
   for (genvar s = 0; s < 2; s++) begin : g_slot
     if ((s == 0) || DUAL_ISSUE) begin : g_on
-      // Stage 1: read the base-graph tables
+      logic [SLOT_W-1:0] tab_slot;
+      logic [COL_W-1:0] tab_col;
+      logic [ZC_W-1:0] tab_value;
+      logic [DEG_W-1:0] tab_kdeg;
+      logic [SIGN_AW-1:0] tab_sign;
+
+      // Stage 1: read the base-graph tables through the read order, zero past their ends
+      always_comb begin
+        tab_slot = '0;
+        tab_col = '0;
+        tab_value = '0;
+        tab_kdeg = '0;
+        tab_sign = '0;
+        if (gen_part[s].row < ROW_W'(MAX_ROWS)) begin
+          tab_kdeg = ROW_KERNEL_DEG[gen_bg2_r][gen_part[s].row];
+          if (gen_part[s].k < DEG_W'(MAX_DEG)) begin
+            tab_slot = READ_SLOT[gen_bg2_r][gen_part[s].row][gen_part[s].k];
+            tab_sign = row_base[gen_bg2_r][gen_part[s].row] + SIGN_AW'(tab_slot);
+            if (tab_slot < SLOT_W'(MAX_DEG)) begin
+              tab_col = ROW_COL[gen_bg2_r][gen_part[s].row][tab_slot];
+              tab_value = ROW_SHIFT[gen_bg2_r][gen_ils_r][gen_part[s].row][tab_slot];
+            end
+          end
+        end
+      end
+
       always_ff @(posedge i_clk) begin
         if (adv) begin
           rom_part_r[s] <= gen_part[s];
-          rom_slot_r[s] <= READ_SLOT[gen_bg2_r][gen_part[s].row][gen_part[s].k];
-          rom_col_r[s] <= read_col[gen_bg2_r][gen_part[s].row][gen_part[s].k];
-          rom_value_r[s] <= read_value[gen_bg2_r][gen_ils_r][gen_part[s].row][gen_part[s].k];
-          rom_kdeg_r[s] <= ROW_KERNEL_DEG[gen_bg2_r][gen_part[s].row];
-          rom_sign_r[s] <= read_sign[gen_bg2_r][gen_part[s].row][gen_part[s].k];
+          rom_slot_r[s] <= tab_slot;
+          rom_col_r[s] <= tab_col;
+          rom_value_r[s] <= tab_value;
+          rom_kdeg_r[s] <= tab_kdeg;
+          rom_sign_r[s] <= tab_sign;
         end
       end
 
@@ -605,54 +735,124 @@ module ym_sched
     assign o_blk_side[t] = side_r[t];
   end
 
+  // Wait for the circulants of a block that ended in a hold to leave the table stages
+  always_ff @(posedge i_clk) begin
+    if (rst) begin
+      drop_wait_r <= 1'b0;
+    end else if (gen_drop) begin
+      drop_wait_r <= 1'b1;
+    end else if (drop_done) begin
+      drop_wait_r <= 1'b0;
+    end
+    if (gen_drop) begin
+      drop_tag_r <= gen_tag_r;
+      drop_side_r <= side_r[gen_tag_r];
+    end
+  end
+
+  assign drop_done = drop_wait_r && !(rom_valid_r && (rom_circ_r.tag == drop_tag_r)) &&
+                     !(mod_valid_r && (mod_circ_r.tag == drop_tag_r)) &&
+                     !(iss_valid_r && (iss_circ_r.tag == drop_tag_r));
+
   // Release the side two cycles after the block's last read
   always_ff @(posedge i_clk) begin
     if (rst) begin
       release_pipe_r <= '0;
     end else begin
-      release_pipe_r <= {release_pipe_r[0], fire && iss_circ_r.blk_last};
+      release_pipe_r <= {release_pipe_r[0], (fire && iss_circ_r.blk_last) || drop_done};
     end
-    release_side_r <= {release_side_r[0], side_r[iss_circ_r.tag]};
+    release_side_r <= {release_side_r[0], drop_done ? drop_side_r : side_r[iss_circ_r.tag]};
   end
 
   assign o_dec_release = release_pipe_r[1] && !rst;
   assign o_dec_release_side = release_side_r[1];
 
-  assign o_busy = nxt_valid_r || gen_active_r || rom_valid_r || mod_valid_r || iss_valid_r;
+  assign o_busy = nxt_valid_r || gen_active_r || rom_valid_r || mod_valid_r || iss_valid_r ||
+                  drop_wait_r;
 
 `ifndef SYNTHESIS
-  // Stable payload while the next block waits
-  a_blk_stable: assert property (@(posedge i_clk) disable iff (rst)
-    i_dec_blk_valid && !o_dec_blk_ready |=> i_dec_blk_valid);
+  // Stable payload while the next block waits. A soft-reset clear abandons the waiting block
+  // and the stalled circulant, so neither this check nor a_iss_hold starts in a reset cycle.
+  a_blk_stable :
+  assert property (@(posedge i_clk) disable iff (rst)
+    !rst && i_dec_blk_valid && !o_dec_blk_ready |=> i_dec_blk_valid);
   // A block never runs past its iteration limit
-  a_iter_bound: assert property (@(posedge i_clk) disable iff (rst)
+  a_iter_bound :
+  assert property (@(posedge i_clk) disable iff (rst)
     gen_active_r |-> (gen_iter_r >= ITER_CNT_W'(1)) && (gen_iter_r <= gen_limit_r));
-  a_iss_iter_bound: assert property (@(posedge i_clk) disable iff (rst)
+  a_iss_iter_bound :
+  assert property (@(posedge i_clk) disable iff (rst)
     fire |-> (o_iss_iter <= ITER_CNT_W'(ctx_r[o_iss_tag].max_iter) +
                             ITER_CNT_W'(ctx_r[o_iss_tag].pre_iter)));
   // Pre-iterations come first and issue only core rows
-  a_pre_first: assert property (@(posedge i_clk) disable iff (rst)
+  a_pre_first :
+  assert property (@(posedge i_clk) disable iff (rst)
     gen_active_r && gen_in_pre_r |-> (gen_iter_r <= ITER_CNT_W'(gen_pre_r)));
-  a_pre_core: assert property (@(posedge i_clk) disable iff (rst)
+  a_pre_core :
+  assert property (@(posedge i_clk) disable iff (rst)
     fire && iss_circ_r.pre |-> (o_iss_row < ROW_W'(CORE_ROWS)) && !o_iss_act[1]);
   // The issue register holds while stalled
-  a_iss_hold: assert property (@(posedge i_clk) disable iff (rst)
-    o_iss_valid && i_iss_stall |=> iss_valid_r && $stable(o_iss_col) && $stable(o_iss_shift));
-  a_shift_range: assert property (@(posedge i_clk) disable iff (rst)
+  a_iss_hold :
+  assert property (@(posedge i_clk) disable iff (rst)
+    !rst && o_iss_valid && i_iss_stall |=> iss_valid_r && $stable(
+      o_iss_col
+  ) && $stable(
+      o_iss_shift
+  ));
+  a_shift_range :
+  assert property (@(posedge i_clk) disable iff (rst)
     iss_valid_r && iss_part_r[0].act |-> (iss_shift_r[0] < ctx_r[iss_circ_r.tag].zc));
   // A group issues at least one circulant, and the slots of a pair never start, end or read
   // an extension column in the same cycle
-  a_group_act: assert property (@(posedge i_clk) disable iff (rst)
-    iss_valid_r |-> (|o_iss_act));
-  a_pair_apart: assert property (@(posedge i_clk) disable iff (rst)
+  a_group_act :
+  assert property (@(posedge i_clk) disable iff (rst) iss_valid_r |-> (|o_iss_act));
+  a_pair_apart :
+  assert property (@(posedge i_clk) disable iff (rst)
     iss_valid_r && (&o_iss_act) |-> !(o_iss_first && o_iss2_first) && !(o_iss_last && o_iss2_last) &&
                                     !(o_iss_ext && o_iss2_ext));
-  a_pair_rows: assert property (@(posedge i_clk) disable iff (rst)
+  a_pair_rows :
+  assert property (@(posedge i_clk) disable iff (rst)
     iss_valid_r && o_iss_act[1] |-> (o_iss_row >= ROW_W'(CORE_ROWS)) &&
                                     (o_iss2_row >= ROW_W'(CORE_ROWS)) &&
-                                    rows_disjoint(iss_circ_r.bg2, o_iss_row, o_iss2_row));
-  a_shift_range2: assert property (@(posedge i_clk) disable iff (rst)
+                                    rows_disjoint(
+      iss_circ_r.bg2, o_iss_row, o_iss2_row
+  ));
+  a_shift_range2 :
+  assert property (@(posedge i_clk) disable iff (rst)
     iss_valid_r && iss_part_r[1].act |-> (iss_shift_r[1] < ctx_r[iss_circ_r.tag].zc));
+  // No extension row issues before the load of its side is complete
+  a_ext_complete :
+  assert property (@(posedge i_clk) disable iff (rst)
+    fire && ((o_iss_act[0] && (o_iss_row >= ROW_W'(CORE_ROWS))) || o_iss_act[1]) |->
+    i_side_complete[side_r[o_iss_tag]]);
+  a_hold_ext :
+  assert property (@(posedge i_clk) disable iff (rst)
+    gen_hold |-> !gen_in_pre_r && (gen_row_r >= ROW_W'(CORE_ROWS)));
+  // The lookahead is ready when a group ends, and it covers exactly the rest of the iteration
+  a_group_len :
+  assert property (@(posedge i_clk) disable iff (rst)
+    gen_active_r && (gen_k_r == '0) |-> (gen_len >= DEG_W'(MIN_GROUP_LEN)));
+  a_look_ready :
+  assert property (@(posedge i_clk) disable iff (rst)
+    gen_layer_end && !gen_last_r && !gen_blk_end |-> look_stage_r[1]);
+  a_last_group :
+  assert property (@(posedge i_clk) disable iff (rst) gen_active_r |-> (gen_last_r == (rem_r == '0)));
+  // Table indexes stay inside the tables
+  a_slot_range :
+  assert property (@(posedge i_clk) disable iff (rst)
+    rom_valid_r |-> (rom_slot_r[0] < SLOT_W'(MAX_DEG)) && (rom_slot_r[1] < SLOT_W'(MAX_DEG)));
+  a_row_range :
+  assert property (@(posedge i_clk) disable iff (rst)
+    gen_emit |-> (gen_part[0].row < NUM_ROWS[gen_bg2_r]) && (gen_part[0].k < DEG_W'(MAX_DEG)) &&
+                 (!gen_part[1].act || ((gen_part[1].row < NUM_ROWS[gen_bg2_r]) &&
+                                       (gen_part[1].k < DEG_W'(MAX_DEG)))));
+  a_pos_range :
+  assert property (@(posedge i_clk) disable iff (rst)
+    gen_active_r && look_stage_r[1] && !gen_last_r |-> (next_pos_r < NUM_ROWS[gen_bg2_r]) &&
+                                       (!next2_valid_r || (next2_pos_r < NUM_ROWS[gen_bg2_r])));
+  // A side is released once per block
+  a_release_once :
+  assert property (@(posedge i_clk) disable iff (rst) !(drop_done && fire && iss_circ_r.blk_last));
 `endif
 
 endmodule

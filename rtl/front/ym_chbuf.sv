@@ -35,7 +35,10 @@ module ym_chbuf
   output logic [Z_MAX*CH_W-1:0] o_ch_rd1_data,
 
   input  logic i_dec_release,
-  input  logic i_dec_release_side
+  input  logic i_dec_release_side,
+
+  // Sides whose block is wholly loaded
+  output logic [1:0] o_side_complete
 );
 
   localparam int unsigned LANES = WORD_POS;
@@ -47,11 +50,16 @@ module ym_chbuf
   localparam int unsigned POS_W = NCB_W + 2;
   localparam int unsigned WORDS_MAX = (Z_MAX + LANES - 1) / LANES;
 
-  typedef enum logic [1:0] {
+  // A side is loading until its last column is written, and owned by the
+  // decoder from the hand-over to the release. It is free only when both end.
+  typedef enum logic [2:0] {
     SIDE_FREE,
     SIDE_LOAD,
+    SIDE_KERNEL,
     SIDE_FULL,
-    SIDE_DEC
+    SIDE_DEC_LOAD,
+    SIDE_DEC,
+    SIDE_DONE_LOAD
   } side_state_t;
 
   side_state_t side_state_r [2];
@@ -68,6 +76,7 @@ module ym_chbuf
   logic signed [POS_W-1:0] fs_r;
   logic [COL_W-1:0] fe_col_r;
   logic [COL_W-1:0] ext_base_r;
+  logic [COL_W-1:0] kern_last_col_r;
   logic signed [POS_W-1:0] col_base_r;
   logic [Z_MAX-1:0] lane_mask_r;
   logic [CH_W-1:0] asm_r [Z_MAX];
@@ -77,10 +86,14 @@ module ym_chbuf
   logic wr_side_r;
   logic [COL_W-1:0] wr_col_r;
   logic fin_pend_r;
+  logic kern_pend_r;
 
   logic blk_take;
   logic word_take;
   logic dec_take;
+  logic [1:0] side_loading;
+  logic [1:0] side_owned;
+  logic [1:0] side_offer;
   logic signed [POS_W-1:0] filler_from;
   logic signed [ZC_W+1:0] lane_limit;
   logic [CH_W-1:0] word_val [LANES];
@@ -110,16 +123,16 @@ module ym_chbuf
       fs_r <= POS_W'(i_ch_blk.ctx.kprime) - POS_W'({i_ch_blk.ctx.zc, 1'b0});
       fe_col_r <= i_ch_blk.ctx.bg2 ? COL_W'(BG2_INFO_COLS - 2) : COL_W'(BG1_INFO_COLS - 2);
       ext_base_r <= i_ch_blk.ctx.bg2 ? COL_W'(BG2_INFO_COLS + 2) : COL_W'(BG1_INFO_COLS + 2);
+      kern_last_col_r <= i_ch_blk.ctx.bg2 ? COL_W'(BG2_INFO_COLS + 1) : COL_W'(BG1_INFO_COLS + 1);
       for (int l = 0; l < Z_MAX; l++) lane_mask_r[l] <= (ZC_W'(l) < i_ch_blk.ctx.zc);
       side_ctx_r[load_side_r] <= i_ch_blk.ctx;
       side_kfinal_r[load_side_r] <= i_ch_blk.kernel_final;
       side_bg2_r[load_side_r] <= i_ch_blk.ctx.bg2;
       for (int r = 0; r < EXT_ROWS; r++) begin
         if (i_ch_blk.ctx.bg2) begin
-          side_active_r[load_side_r][r] <= (r < BG2_ROWS - CORE_ROWS) &&
-                                           i_ch_blk.rx_map[BG2_INFO_COLS + 2 + r];
+          side_active_r[load_side_r][r] <= (r < BG2_ROWS - CORE_ROWS) && i_ch_blk.rx_map[BG2_INFO_COLS+2+r];
         end else begin
-          side_active_r[load_side_r][r] <= i_ch_blk.rx_map[BG1_INFO_COLS + 2 + r];
+          side_active_r[load_side_r][r] <= i_ch_blk.rx_map[BG1_INFO_COLS+2+r];
         end
       end
     end
@@ -166,9 +179,11 @@ module ym_chbuf
       load_side_r <= 1'b0;
       wr_pend_r <= 1'b0;
       fin_pend_r <= 1'b0;
+      kern_pend_r <= 1'b0;
     end else begin
       wr_pend_r <= word_take && i_ch_word.col_last;
       fin_pend_r <= word_take && i_ch_word.blk_last;
+      kern_pend_r <= word_take && i_ch_word.col_last && (i_ch_word.col == kern_last_col_r);
       if (blk_take) begin
         loading_r <= 1'b1;
       end else if (word_take && i_ch_word.blk_last) begin
@@ -199,7 +214,8 @@ module ym_chbuf
                                              COL_W'(BG2_INFO_COLS + 2) :
                                              COL_W'(BG1_INFO_COLS + 2)));
 
-  // Side ownership
+  // Side ownership. A kernel-final side is offered once its last kernel column
+  // is written, and the decoder may release it before its load has ended.
   assign dec_take = o_dec_blk_valid && i_dec_blk_ready;
 
   always_ff @(posedge i_clk) begin
@@ -208,17 +224,50 @@ module ym_chbuf
       side_state_r[1] <= SIDE_FREE;
       dec_side_r <= 1'b0;
     end else begin
-      if (blk_take) side_state_r[load_side_r] <= SIDE_LOAD;
-      if (fin_pend_r) side_state_r[wr_side_r] <= SIDE_FULL;
-      if (dec_take) begin
-        side_state_r[dec_side_r] <= SIDE_DEC;
-        dec_side_r <= !dec_side_r;
+      for (int s = 0; s < 2; s++) begin
+        logic fin;
+        logic kern;
+        logic take;
+        logic release_side;
+        fin = fin_pend_r && (wr_side_r == 1'(s));
+        kern = kern_pend_r && (wr_side_r == 1'(s)) && side_kfinal_r[s];
+        take = dec_take && (dec_side_r == 1'(s));
+        release_side = i_dec_release && (i_dec_release_side == 1'(s));
+        case (side_state_r[s])
+          SIDE_FREE: if (blk_take && load_side_r == 1'(s)) side_state_r[s] <= SIDE_LOAD;
+          SIDE_LOAD: begin
+            if (fin) side_state_r[s] <= SIDE_FULL;
+            else if (kern) side_state_r[s] <= SIDE_KERNEL;
+          end
+          SIDE_KERNEL: begin
+            if (take) side_state_r[s] <= fin ? SIDE_DEC : SIDE_DEC_LOAD;
+            else if (fin) side_state_r[s] <= SIDE_FULL;
+          end
+          SIDE_FULL: if (take) side_state_r[s] <= SIDE_DEC;
+          SIDE_DEC_LOAD: begin
+            if (fin) side_state_r[s] <= release_side ? SIDE_FREE : SIDE_DEC;
+            else if (release_side) side_state_r[s] <= SIDE_DONE_LOAD;
+          end
+          SIDE_DEC: if (release_side) side_state_r[s] <= SIDE_FREE;
+          SIDE_DONE_LOAD: if (fin) side_state_r[s] <= SIDE_FREE;
+          default: side_state_r[s] <= SIDE_FREE;
+        endcase
       end
-      if (i_dec_release) side_state_r[i_dec_release_side] <= SIDE_FREE;
+      if (dec_take) dec_side_r <= !dec_side_r;
     end
   end
 
-  assign o_dec_blk_valid = i_rst_n && (side_state_r[dec_side_r] == SIDE_FULL);
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      side_loading[s] = (side_state_r[s] == SIDE_LOAD) || (side_state_r[s] == SIDE_KERNEL) ||
+                        (side_state_r[s] == SIDE_DEC_LOAD) || (side_state_r[s] == SIDE_DONE_LOAD);
+      side_owned[s] = (side_state_r[s] == SIDE_DEC_LOAD) || (side_state_r[s] == SIDE_DEC);
+      side_offer[s] = (side_state_r[s] == SIDE_KERNEL) || (side_state_r[s] == SIDE_FULL);
+      o_side_complete[s] = (side_state_r[s] == SIDE_FULL) || (side_state_r[s] == SIDE_DEC);
+    end
+  end
+
+  assign o_dec_blk_valid = i_rst_n && side_offer[dec_side_r];
   assign o_dec_blk.ctx = side_ctx_r[dec_side_r];
   assign o_dec_blk.side = dec_side_r;
   assign o_dec_blk.active_ext = side_active_r[dec_side_r];
@@ -265,25 +314,61 @@ module ym_chbuf
   assign o_ch_rd1_data = rd1_side_r ? ext_rdata[1] : ext_rdata[0];
 
 `ifndef SYNTHESIS
-  a_dec_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_dec_blk_valid && !i_dec_blk_ready && !i_srst_clear |=> o_dec_blk_valid && $stable(o_dec_blk));
-  a_write_own_side: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    wr_pend_r |-> side_state_r[wr_side_r] == SIDE_LOAD);
-  a_no_decoder_side_write: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    word_take |-> side_state_r[load_side_r] == SIDE_LOAD);
-  a_rd0_owned: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_ch_rd0_en |-> side_state_r[i_ch_rd0_side] == SIDE_DEC && i_ch_rd0_col < COL_W'(KERN_DEPTH));
-  a_rd1_owned: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_ch_rd1_en |-> side_state_r[i_ch_rd1_side] == SIDE_DEC);
-  a_release_owned: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_dec_release |-> side_state_r[i_dec_release_side] == SIDE_DEC);
-  a_no_port_clash: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_dec_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_dec_blk_valid && !i_dec_blk_ready && !i_srst_clear |=> o_dec_blk_valid && $stable(
+      o_dec_blk
+  ));
+  a_write_own_side :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_pend_r |-> side_loading[wr_side_r]);
+  a_no_decoder_side_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    word_take |-> side_loading[load_side_r] && !o_side_complete[load_side_r]);
+  a_rd0_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_ch_rd0_en |-> side_owned[i_ch_rd0_side] && i_ch_rd0_col < COL_W'(KERN_DEPTH));
+  a_rd1_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ch_rd1_en |-> side_owned[i_ch_rd1_side]);
+  a_rd1_complete :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ch_rd1_en |-> o_side_complete[i_ch_rd1_side]);
+  a_release_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dec_release |-> side_owned[i_dec_release_side]);
+  a_offer_kernel_final :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_dec_blk_valid && !o_side_complete[dec_side_r] |-> side_kfinal_r[dec_side_r]);
+  a_load_into_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    blk_take |-> side_state_r[load_side_r] == SIDE_FREE && !loading_r);
+  a_no_port_clash :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(kern_we[0] && i_ch_rd0_en && !i_ch_rd0_side) && !(kern_we[1] && i_ch_rd0_en && i_ch_rd0_side) &&
     !(ext_we[0] && i_ch_rd1_en && !i_ch_rd1_side) && !(ext_we[1] && i_ch_rd1_en && i_ch_rd1_side));
-  a_word_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_word_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     word_take |-> i_ch_word.col < COL_W'(CB_COLS) && 32'(i_ch_word.word) < WORDS_MAX);
-  a_col_order: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    word_take && !i_ch_word.col_last |=> !word_take || i_ch_word.col == $past(i_ch_word.col));
+  a_col_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    word_take && !i_ch_word.col_last |=> !word_take || i_ch_word.col == $past(
+      i_ch_word.col
+  ));
+
+  for (genvar s = 0; s < 2; s++) begin : g_side_check
+    a_kernel_bank_unowned :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) kern_we[s] |-> side_state_r[s] == SIDE_LOAD);
+    a_ext_bank_loading :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) ext_we[s] |-> side_loading[s]);
+    a_free_after_load :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      side_loading[s] && !(fin_pend_r && wr_side_r == 1'(s)) && !i_srst_clear
+        |=> side_state_r[s] != SIDE_FREE);
+    a_free_after_release :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      side_owned[s] && !(i_dec_release && i_dec_release_side == 1'(s)) && !i_srst_clear
+        |=> side_state_r[s] != SIDE_FREE);
+    a_complete_on_intake :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      blk_take && load_side_r == 1'(s) && !i_srst_clear |=> !o_side_complete[s]);
+  end
 `endif
 
 endmodule

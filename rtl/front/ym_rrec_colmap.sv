@@ -31,8 +31,7 @@ module ym_rrec_colmap
   always_comb begin
     hit = 1'b0;
     for (int k = 0; k < RANGES; k++) begin
-      if (i_range_valid[k] && base_r < i_range_hi[k] &&
-          base_r + (NCB_W + 1)'(i_zc) > i_range_lo[k]) begin
+      if (i_range_valid[k] && base_r < i_range_hi[k] && base_r + (NCB_W + 1)'(i_zc) > i_range_lo[k]) begin
         hit = 1'b1;
       end
     end
@@ -66,10 +65,10 @@ module ym_rrec_colmap
   assign o_map = map_r;
 
 `ifndef SYNTHESIS
-  a_cols: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    busy_r |-> col_r < COL_W'(CB_COLS));
-  a_start_idle: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_start |-> !busy_r);
+  a_cols :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r |-> col_r < COL_W'(CB_COLS));
+  a_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !busy_r);
 `endif
 
 endmodule

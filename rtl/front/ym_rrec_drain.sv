@@ -14,9 +14,12 @@ module ym_rrec_drain
   input  logic [ZC_W-1:0] i_zc,
   input  logic [CB_COLS-1:0] i_map,
   input  logic [NWORDS-1:0] i_word_valid,
+  input  logic [COL_W-1:0] i_ext_base,
+  input  logic i_ext_en,
   output logic o_done,
 
-  // Soft-buffer read ports, one per bank
+  // Soft-buffer read ports, one per bank, yielding to the banks the fill reads
+  input  logic [1:0] i_bank_busy,
   output logic [1:0] o_re,
   output logic [$clog2(BANK_DEPTH)-1:0] o_raddr [2],
   input  logic [WORD_W-1:0] i_rdata [2],
@@ -32,6 +35,7 @@ module ym_rrec_drain
   localparam int unsigned WIDX_W = $clog2(NWORDS + 1);
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned POS_W = NCB_W + 1;
+  localparam int unsigned WIDX_SPAN = 1 << WIDX_W;
 
   // Column iterator
   logic act_r;
@@ -59,11 +63,15 @@ module ym_rrec_drain
   logic [$clog2(OUT_DEPTH+1)-1:0] fifo_count;
   logic fifo_ready;
   logic issue;
+  logic col_open;
+  logic [1:0] bank_need;
   logic col_end;
   logic [POS_W-1:0] pos;
   logic [WIDX_W-1:0] word_lo;
   logic [WIDX_W-1:0] word_hi;
   logic hi_in_range;
+  logic hi_need;
+  logic [WIDX_SPAN-1:0] word_valid_pad;
   logic [WORD_W-1:0] lo_data;
   logic [WORD_W-1:0] hi_data;
   logic [2*WORD_W-1:0] pair;
@@ -84,8 +92,12 @@ module ym_rrec_drain
 
   assign base_next = POS_W'(col_next) * POS_W'(i_zc);
 
-  // Issue one word while the output buffer has room for every word in flight
-  assign issue = act_r && ((32'(fifo_count) + 32'(d1_valid_r)) < OUT_DEPTH);
+  // Issue one word while the output buffer has room for every word in flight.
+  // Extension columns wait for i_ext_en, and a word waits while the fill reads
+  // one of its banks.
+  assign col_open = i_ext_en || (col_r < i_ext_base);
+  assign issue = act_r && ((32'(fifo_count) + 32'(d1_valid_r)) < OUT_DEPTH) && col_open &&
+                 ((bank_need & i_bank_busy) == '0);
   assign col_end = ({1'b0, word_r} == nw - 1'b1);
 
   always_ff @(posedge i_clk) begin
@@ -118,6 +130,17 @@ module ym_rrec_drain
   assign word_lo = WIDX_W'(pos >> 6);
   assign word_hi = word_lo + 1'b1;
   assign hi_in_range = (word_hi < WIDX_W'(NWORDS));
+  assign hi_need = hi_in_range && (pos[5:0] != '0);
+
+  // Pad the valid bits to every word index, so that a read past the last word gives 0
+  assign word_valid_pad = WIDX_SPAN'(i_word_valid);
+
+  // Banks of the words under the column word; an aligned one needs only its own
+  always_comb begin
+    bank_need = '0;
+    bank_need[word_lo[0]] = 1'b1;
+    bank_need[word_hi[0]] = bank_need[word_hi[0]] || hi_need;
+  end
 
   always_comb begin
     o_re = '0;
@@ -126,7 +149,7 @@ module ym_rrec_drain
     if (issue) begin
       o_re[word_lo[0]] = 1'b1;
       o_raddr[word_lo[0]] = BADDR_W'(word_lo >> 1);
-      o_re[word_hi[0]] = hi_in_range;
+      o_re[word_hi[0]] = hi_need;
       o_raddr[word_hi[0]] = BADDR_W'(word_hi >> 1);
     end
   end
@@ -143,8 +166,8 @@ module ym_rrec_drain
     if (issue) begin
       d1_offset_r <= pos[5:0];
       d1_swap_r <= word_lo[0];
-      d1_lo_valid_r <= i_word_valid[word_lo];
-      d1_hi_valid_r <= hi_in_range && i_word_valid[word_hi];
+      d1_lo_valid_r <= word_valid_pad[word_lo];
+      d1_hi_valid_r <= hi_need && word_valid_pad[word_hi];
       d1_limit_r <= $signed({1'b0, i_zc}) - $signed((ZC_W + 1)'({word_r, 6'b0}));
       d1_col_r <= col_r;
       d1_word_r <= word_r;
@@ -160,8 +183,7 @@ module ym_rrec_drain
 
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
-      aligned[l*LLR_W+:LLR_W] = ($signed((ZC_W + 1)'(l)) < d1_limit_r) ?
-                                pair[l*LLR_W+:LLR_W] : '0;
+      aligned[l*LLR_W+:LLR_W] = ($signed((ZC_W + 1)'(l)) < d1_limit_r) ? pair[l*LLR_W+:LLR_W] : '0;
     end
     out_word.data = aligned;
     out_word.col = d1_col_r;
@@ -187,12 +209,16 @@ module ym_rrec_drain
   );
 
 `ifndef SYNTHESIS
-  a_fifo_room: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    d1_valid_r |-> fifo_ready);
-  a_word_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    issue |-> word_lo < WIDX_W'(NWORDS));
-  a_kernel_first: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_start |-> i_map[0] && !act_r);
+  a_fifo_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) d1_valid_r |-> fifo_ready);
+  a_word_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> word_lo < WIDX_W'(NWORDS));
+  a_kernel_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> i_map[0] && !act_r);
+  a_no_bank_clash :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_re & i_bank_busy) == '0);
+  a_ext_waits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> i_ext_en || col_r < i_ext_base);
 `endif
 
 endmodule

@@ -28,6 +28,7 @@ module ym_dec_tb #(
   logic ch_rd1_side;
   logic [COL_W-1:0] ch_rd1_col;
   logic [Z_MAX*CH_W-1:0] ch_rd1_data;
+  logic [1:0] side_complete;
   logic dec_release;
   logic dec_release_side;
   logic dec_res_valid;
@@ -61,6 +62,7 @@ module ym_dec_tb #(
     .o_ch_rd1_side(ch_rd1_side),
     .o_ch_rd1_col(ch_rd1_col),
     .i_ch_rd1_data(ch_rd1_data),
+    .i_side_complete(side_complete),
     .o_dec_release(dec_release),
     .o_dec_release_side(dec_release_side),
     .o_dec_res_valid(dec_res_valid),
@@ -97,8 +99,23 @@ module ym_dec_tb #(
     code = $fscanf(fd, "%d", num_blocks);
     if (code != 1 || num_blocks > int'(MAX_BLOCKS)) $fatal(1, "bad block count in %s", path);
     for (int b = 0; b < num_blocks; b++) begin
-      code = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d %d %h", bg2, zc, ils, kprime, num_cb,
-                     tb_crc24, et, offset, beta, max_iter, pre_iter, kfinal, active);
+      code = $fscanf(
+          fd,
+          "%d %d %d %d %d %d %d %d %d %d %d %d %h",
+          bg2,
+          zc,
+          ils,
+          kprime,
+          num_cb,
+          tb_crc24,
+          et,
+          offset,
+          beta,
+          max_iter,
+          pre_iter,
+          kfinal,
+          active
+      );
       if (code != 13) $fatal(1, "bad header of block %0d", b);
       ctx_mem[b] = '0;
       ctx_mem[b].bg2 = 1'(bg2);
@@ -151,6 +168,10 @@ module ym_dec_tb #(
   int next_side = 0;
   int side_block [2] = '{0, 0};
   bit side_busy [2] = '{1'b0, 1'b0};
+  longint complete_at [2] = '{0, 0};
+  int load_delay = 2000;
+  int early_releases = 0;
+  int held_blocks = 0;
   bit in_result = 1'b0;
   int cols_seen = 0;
 
@@ -161,6 +182,7 @@ module ym_dec_tb #(
     dec_col_ready = 1'b0;
     ch_rd0_data = '0;
     ch_rd1_data = '0;
+    side_complete = 2'b11;
   end
 
   // Channel-buffer model, block driver and result checker in one process, so that a
@@ -192,6 +214,10 @@ module ym_dec_tb #(
         $error("extension read of released side %0d", ch_rd1_side);
         errors++;
       end
+      if (!side_complete[ch_rd1_side]) begin
+        $error("extension read of side %0d before its load is complete", ch_rd1_side);
+        errors++;
+      end
       ch_rd1_data <= ch_mem[side_block[ch_rd1_side]][ch_rd1_col];
     end else begin
       ch_rd1_data <= 'x;
@@ -213,6 +239,7 @@ module ym_dec_tb #(
           errors++;
         end
         side_busy[dec_release_side] = 1'b0;
+        if (!side_complete[dec_release_side]) early_releases++;
         if (measure) release_cycle[released] = cycle;
         released++;
       end
@@ -242,8 +269,8 @@ module ym_dec_tb #(
             errors++;
           end
           if (int'(dec_res.iters) != exp_iters[b] || int'(dec_res.crc_ok) != exp_crc[b]) begin
-            $error("block %0d: iterations %0d crc_ok %0d, expected %0d %0d", b,
-                   dec_res.iters, dec_res.crc_ok, exp_iters[b], exp_crc[b]);
+            $error("block %0d: iterations %0d crc_ok %0d, expected %0d %0d", b, dec_res.iters,
+                   dec_res.crc_ok, exp_iters[b], exp_crc[b]);
             errors++;
           end
         end
@@ -275,8 +302,8 @@ module ym_dec_tb #(
             end
             $display("block %0d: bg%0d zc %0d pre %0d iterations %0d checked at cycle %0d", b,
                      ctx_mem[b].bg2 ? 2 : 1, ctx_mem[b].zc,
-                     kfinal_mem[b] && ctx_mem[b].early_term ? ctx_mem[b].pre_iter : 2'd0,
-                     exp_iters[b], cycle);
+                     kfinal_mem[b] && ctx_mem[b].early_term ? ctx_mem[b].pre_iter : 2'd0, exp_iters[b],
+                     cycle);
             void'(expect_q.pop_front());
             in_result = 1'b0;
             results++;
@@ -285,14 +312,25 @@ module ym_dec_tb #(
       end
     end
 
-    // Offer the next block on a free side, also across a reset
-    if (!drv_busy && send_q.size() > 0 && !side_busy[next_side]) begin
+    // A side loads for a while after a kernel-final block is offered on it
+    for (int s = 0; s < 2; s++) begin
+      if (!side_complete[s] && cycle >= complete_at[s]) side_complete[s] <= 1'b1;
+    end
+
+    // Offer the next block on a free side, also across a reset. A side is free once released
+    // and loaded.
+    if (!drv_busy && send_q.size() > 0 && !side_busy[next_side] && side_complete[next_side]) begin
       drv_block = send_q.pop_front();
       drv_side = next_side;
       drv_busy = 1'b1;
       next_side = 1 - next_side;
       side_block[drv_side] = drv_block;
       side_busy[drv_side] = 1'b1;
+      if (kfinal_mem[drv_block] && load_delay > 0) begin
+        complete_at[drv_side] = cycle + longint'($urandom_range(load_delay, 1));
+        side_complete[drv_side] <= 1'b0;
+        held_blocks++;
+      end
       dec_blk_valid <= 1'b1;
       dec_blk.ctx <= ctx_mem[drv_block];
       dec_blk.side <= 1'(drv_side);
@@ -361,6 +399,7 @@ module ym_dec_tb #(
       path = {path, "/vectors.txt"};
     end
     if (!$value$plusargs("backpressure=%d", backpressure)) backpressure = 20;
+    if (!$value$plusargs("load_delay=%d", load_delay)) load_delay = 2000;
     if (!$value$plusargs("max_cycles=%d", limit)) limit = 400000;
     load_vectors(path);
     if (num_blocks < 11) $fatal(1, "the reset phases need the 11 standard blocks");
@@ -391,7 +430,7 @@ module ym_dec_tb #(
     // Every block again in a random order, so that each meets other neighbours
     $display("phase: random order");
     begin
-      int order [$];
+      int order[$];
       base_results = results;
       for (int b = 0; b < num_blocks; b++) order.push_back(b);
       order.shuffle();
@@ -481,6 +520,12 @@ module ym_dec_tb #(
       errors++;
     end
     $display("%0d results checked, %0d iterations reported", results, iterations);
+    $display("%0d blocks taken while their side loaded, %0d sides released before the load ended",
+             held_blocks, early_releases);
+    if (load_delay > 0 && (held_blocks == 0 || early_releases == 0)) begin
+      $error("kernel early start was not exercised");
+      errors++;
+    end
     if (errors != 0) $fatal(1, "FAIL ym_dec: %0d errors", errors);
     $display("PASS %s", NAME);
     $finish;

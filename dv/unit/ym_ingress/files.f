@@ -10,5 +10,7 @@ rtl/front/ym_ingress_deint.sv
 rtl/front/ym_ingress.sv
 rtl/front/ym_rrec_colmap.sv
 rtl/front/ym_rrec_drain.sv
+rtl/front/ym_rrec_walk.sv
+rtl/front/ym_rrec_rmw.sv
 rtl/front/ym_rrec.sv
 dv/unit/ym_ingress/ym_ingress_tb.sv

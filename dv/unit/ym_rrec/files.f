@@ -1,0 +1,13 @@
+rtl/ym_pkg.sv
+rtl/lib/ym_fifo.sv
+rtl/lib/ym_skid.sv
+rtl/lib/ym_ram_1r1w.sv
+rtl/lib/macros/fakeregfile_32x46.sv
+rtl/lib/macros/fakeregfile_64x64.sv
+rtl/lib/macros/fakeregfile_128x64.sv
+rtl/front/ym_rrec_colmap.sv
+rtl/front/ym_rrec_drain.sv
+rtl/front/ym_rrec_walk.sv
+rtl/front/ym_rrec_rmw.sv
+rtl/front/ym_rrec.sv
+dv/unit/ym_rrec/ym_rrec_tb.sv
