@@ -146,8 +146,25 @@ the design.
      - passes
    * - ``unit-ym_chbuf``
      - Column assembly and both read ports at directed lifting sizes and
-       full rate, random blocks and stalls, the decoder holding both sides, a slow decoder and
-       soft resets in mid-load.
+       full rate, random blocks and stalls, the decoder holding both sides,
+       a slow decoder and soft resets in mid-load. The side states of early
+       start: the offer of a kernel-final side after its last kernel column,
+       decoding while the side loads, a release before the load ends (the
+       next block waits), the complete flag, and a soft reset while a
+       kernel-only side is decoded.
+     - passes
+   * - ``unit-ym_rrec``
+     - Rate recovery with the kernel-first drain of kernel-final blocks,
+       against the model's circular buffer and the kernel-end rule: fill
+       and drain words, the pause before the first extension column, the
+       drain during the fill, and random blocks with and without repetition.
+     - passes
+   * - ``unit-ym_sched``
+     - The layer generator with the channel-buffer side still loading: the
+       pre-iterations and core rows run, the first extension layer waits
+       for the side to be complete, a pass in a pre-iteration or during the
+       wait ends the block and releases a side that is still loading, and
+       a complete side runs with no idle cycle.
      - passes
    * - ``unit-ym_out``
      - Transport-block assembly and CRC at each of the 51 lifting sizes,
@@ -166,7 +183,8 @@ Top-level directed tests
 ------------------------
 
 Every top-level test also checks the completion entries, the HARQ buffers
-and the register values that the model lists at its end.
+and the register values that the model lists at its end, and that no
+completion is written before the TLAST of its job's packet.
 
 .. list-table::
    :header-rows: 1
@@ -269,6 +287,13 @@ and the register values that the model lists at its end.
        equal NDI discards the stored data, and a stored A, base graph or
        compand differing from the descriptor's forces a flush.
      - passes
+   * - ``top-harq_header_reserved``
+     - Stored headers that are VALID with equal NDI and parameters but have
+       bit 5, 6 or 7 of byte 0 set, or state 3, flush in both graphs. The
+       same header without those bits combines, and so does the next
+       transmission on a flushed buffer, whose header was rewritten with
+       the bits clear.
+     - passes
    * - ``top-harq_burst_rule``, ``top-harq_header_long``
      - The HARQ bursts in the specified order and cut at 1 KB boundaries:
        runs from unaligned columns, 4 KB crossings, two blocks, a 62-block
@@ -317,6 +342,47 @@ and the register values that the model lists at its end.
    * - ``top-throughput``
      - The throughput condition end to end against the model, with the
        cycles per block measured (see Performance runs).
+     - passes
+   * - ``top-early_start_gap0``, ``_gap70``, ``_gap_random``
+     - Kernel early start with the same ten jobs and seed at the full
+       stream rate, with 70 percent stream gaps and slow memories, and with
+       random gaps, backpressure and latency, so the output, completions
+       and HARQ buffers cannot depend on input timing. Both graphs, one and
+       two blocks, Qm 1 and 2 at the lowest code rate (every position sent
+       once), ``pre_iter`` 1 and 2, error-free and noisy input, blocks that
+       pass in a pre-iteration and blocks that go on to full iterations,
+       HARQ off and on with new data and rv0 chase combining, and one block
+       whose E wraps so that it gets no pre-iteration.
+     - passes
+   * - ``top-early_start_side_release``, ``_side_release_gap``
+     - Error-free blocks that pass their pre-iteration while many extension
+       columns are still to come, each followed at once by the next block of
+       the same packet or the next packet, then noisy blocks that need the
+       extension rows of both channel-buffer sides. The extension columns of
+       a block that passed are still written to its HARQ buffer. The second
+       case adds stream gaps, backpressure and slower memories.
+     - passes
+   * - ``top-early_start_srst``, ``top-early_start_srst_passed``
+     - A soft reset after beat 30 of a 49-beat packet whose kernel became
+       final at beat 18, requested 80 cycles later while the pre-iterations
+       run. The second case cuts the packet of the second job, after the
+       first job completed, 250 cycles after its error-free block passed
+       its pre-iteration. The cut job gets no completion before or after
+       the reset, and the jobs after it decode.
+     - passes
+   * - ``top-zc_sweep``
+     - Every lifting size and graph pair that no other case reaches, one
+       short error-free block each, decoded on the core rows.
+     - passes
+   * - ``top-layers_lbrm``
+     - Nl 3 and 4 at every Qm, Qm 1 and 6 on two layers, limited-buffer
+       rv 1 and 2, and k0 inside the filler range.
+     - passes
+   * - ``top-early_start_kernel_final``
+     - kernel_final at its limits: E equal to the non-filler length of the
+       buffer and one Qm more (with and without limited-buffer Ncb), and
+       k0 of 0 at rv 1, 2 and 3 from a small limited-buffer Ncb, where the
+       pre-iterations run and count in the iteration total.
      - passes
    * - ``unit-ym_dec_dual``
      - The decoder blocks of ``unit-ym_dec`` in a ``DUAL_ISSUE`` = 1 build,
@@ -424,10 +490,15 @@ target fails its test.
      - The HARQ streaming rate at 120 cycles of latency, and the soft-buffer
        fill and drain of the throughput job, reported against the budget.
      - passes
-   * - Kernel early start overlap
-     - Pre-iterations run while the extension columns are still arriving,
-       so a block that passes in a pre-iteration ends before its fill does.
-     - not built
+   * - ``top-early_start_latency``
+     - Kernel early start overlap, with a 70 percent stream gap and every
+       position sent once (Qm 1), in BG1 at Zc 256 and BG2 at Zc 176. The
+       latency from TLAST to the completion with one pre-iteration must be
+       shorter than with none by at least one full iteration, measured at the
+       ports as the latency with early termination off at ``max_iter`` 2
+       against 1. It saves 353 cycles against an iteration of 309 in BG1
+       and 263 against 219 in BG2.
+     - passes
 
 Random tests
 ------------
@@ -476,51 +547,149 @@ tests ``unit-ym_front_small`` and ``unit-ym_harq`` in Verilator.
      - 90 percent of lines and 90 percent of branches.
      - passes
    * - Cover points
-     - The bins of the table below, as covergroups of the testbench.
-     - not built
+     - Every bin of the table below is hit, or listed with its reason under
+       Bins not reached.
+     - passes
+
+Every bin is a covergroup bin of ``ym_tb_cover``, which is instantiated in
+the top-level testbench and sampled in both simulators. Job fields come from
+the descriptor beats at the host port, bursts, errors, resets and stalls
+from the ports of ``ym_top``. The block-level facts (lifting size, k0, E,
+kernel_final, active rows, iteration count) and the events inside the
+decoder, the channel buffer, the HARQ unit and the register file are
+sampled from a few internal signals, which are listed together in that
+module. Only the coverage run counts the bins, because Verilator's
+``get_coverage()`` returns 0, so ``make coverage`` reads them from the
+merged coverage data.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 20 55 25
 
    * - Cover point
      - Bins
+     - Covergroup
    * - Lifting size
-     - Every Zc of the build, crossed with the graph
+     - Every Zc of the default build, crossed with the graph
+     - ``cg_lifting``
    * - Modulation
      - Qm 1, 2, 4, 6, 8 crossed with Nl 1 to 4
+     - ``cg_modulation``
    * - Redundancy version
      - rv 0 to 3 crossed with lbrm
+     - ``cg_redundancy``
    * - Rate recovery
      - k0 inside the filler range, E wrapping past Ncb, kernel_final 0 and 1
+     - ``cg_rate_recovery``, ``cg_pre_iteration``
    * - Pre-iterations
-     - ``pre_iter`` 0, 1, 2 with kernel_final, a pass in a pre-iteration
+     - ``pre_iter`` 0, 1, 2 crossed with kernel_final, a pass in a
+       pre-iteration
+     - ``cg_pre_iteration``
    * - Termination
      - Pass at iteration 1, at a middle iteration, never (max reached)
+     - ``cg_termination``
    * - Active extension rows
      - None, some, all, per graph
+     - ``cg_active_rows``
    * - Decoder hazards
      - Read-after-write stall, bypass taken, both write lanes busy, dual-issue
        pair issued
+     - ``cg_decoder``
    * - Channel buffer
-     - Both sides in use, loader waiting on a side
+     - Both sides in use, loader waiting on a side, early start (the
+       decoder takes a side whose extension columns still load, which enters
+       ``SIDE_DEC_LOAD``), a side offered to the decoder in ``SIDE_KERNEL``,
+       a side released by the decoder before its load ends
+       (``SIDE_DONE_LOAD``)
+     - ``cg_channel_buffer``
    * - HARQ flush reasons
-     - Not VALID, NDI change, ``harq_flush``, each parameter mismatch, header
-       read error
+     - Not VALID, NDI change, ``harq_flush``, each stored parameter that
+       differs (A, graph, compand, C, Zc), reserved state bits, header read
+       error
+     - ``cg_harq_flush``
    * - HARQ bursts
-     - 8 reads and 8 writes outstanding, burst of 1 and 16 beats, 4 KB split,
-       busy-buffer wait
+     - 8 reads and 8 writes outstanding, bursts of 1 and 16 beats, a read
+       and a write cut at a 4 KB boundary, busy-buffer wait
+     - ``cg_harq_bursts``
    * - Rings
-     - Wrap, completion ring full, descriptor read outstanding at a doorbell
+     - Wrap of each ring, completion ring full, descriptor read outstanding
+       at a doorbell
+     - ``cg_rings``
    * - Soft reset
      - In each phase of a job (fetch, intake, HARQ read, write-back, output,
        completion), mid-packet
+     - ``cg_soft_reset``
    * - Errors
      - Every error class of the specification's Errors table
+     - ``cg_errors``
    * - Registers
      - W1C meets set, counter write meets increment, read meets write
+     - ``cg_registers``
    * - Backpressure
-     - Ready low on every channel of every port for 1 and for many cycles
+     - Ready low on every channel of every port for 1 and for 4 or more
+       cycles
+     - ``cg_backpressure``
+
+Bins not reached
+~~~~~~~~~~~~~~~~
+
+A bin that no run reaches fails ``make coverage`` unless it is listed here
+with its reason. A name may end in ``*`` to cover a group of bins, and a
+line that no longer matches a missed bin fails the run too.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Bin
+     - Reason
+   * - ``cg_lifting.zc_by_graph.zc_[2359]_x_bg2``
+     - No descriptor can select these sizes in BG2. A is a multiple of 8,
+       so B is a multiple of 8 from 24 up. BG2 has Kb 6 while B is at most
+       192, and the smallest Zc with 6 Zc at least B is then never 2, 3, 5,
+       9 or 13. Above 192 Kb is at least 8, so Zc is at least 25. The
+       top-level cases run these sizes in BG1, and ``unit-ym_shift`` and
+       ``unit-ym_dec`` run them in both graphs.
+   * - ``cg_lifting.zc_by_graph.zc_13_x_bg2``
+     - As for Zc 2, 3, 5 and 9 in BG2.
+   * - ``cg_registers.cp_event.w1c_meets_set``
+     - In interrupt mode the testbench writes ``IRQ_STATUS`` back after it
+       reads it, and whether a completion sets its cause in the cycle of
+       that write depends on the timing of the whole case. No case places it
+       there on purpose. ``unit-ym_front`` writes a W1C in the cycle of a
+       set.
+   * - ``cg_registers.cp_event.counter_write_meets_step``
+     - The top-level testbench writes no counter. ``unit-ym_front`` writes a
+       counter in the cycle of an increment.
+   * - ``cg_rings.cp_event.desc_wrap``
+     - The top-level testbench submits fewer jobs than the descriptor ring
+       holds. The ring wraps in ``unit-ym_front``.
+   * - ``cg_rings.cp_event.doorbell_in_fetch``
+     - The top-level testbench writes ``DESC_PROD`` once, or after each
+       completion with ``serial`` 1. ``unit-ym_front`` and the formal job
+       ``ym_front_order`` cover a doorbell during a fetch.
+   * - ``cg_soft_reset.cp_phase.fetch``
+     - The top-level soft resets hit in mid-packet and during HARQ
+       traffic. ``unit-ym_front`` places soft resets at random times.
+   * - ``cg_soft_reset.cp_phase.output_write``
+     - As for the fetch phase. ``unit-ym_out`` resets with output writes in
+       flight.
+   * - ``cg_soft_reset.cp_phase.completion``
+     - As for the fetch phase. ``unit-ym_out`` resets with completion writes
+       in flight.
+   * - ``cg_backpressure.*host_[br]*``
+     - RREADY and BREADY are outputs of the design, which never lowered them
+       while a response was offered in any run.
+   * - ``cg_backpressure.*harq_[br]*``
+     - As for the host port.
+   * - ``cg_backpressure.channel_by_cycles.h*_a[rw]_x_many``
+     - Every case runs the memory models at 10 percent backpressure, drawn
+       per cycle, so an address channel is seldom held for 4 cycles.
+   * - ``cg_backpressure.channel_by_cycles.reg_[br]_x_many``
+     - The register driver raises BREADY and RREADY within 3 cycles.
+   * - ``cg_backpressure.channel_by_cycles.reg_ar_x_many``
+     - The register slave holds ARREADY low only while its read response
+       waits, which the driver ends within 3 cycles.
 
 Formal properties
 -----------------

@@ -8,8 +8,7 @@ module ym_tb
   parameter bit DUAL_ISSUE = 1'b1,
   parameter bit HARQ_COMPAND = 1'b1
 );
-  timeunit 1ns;
-  timeprecision 1ps;
+  timeunit 1ns; timeprecision 1ps;
 
   localparam int unsigned PERF_TARGET = 704;
   localparam int unsigned SHOW_MISMATCHES = 5;
@@ -125,6 +124,8 @@ module ym_tb
     .i_irq_check_en(irq_check_en),
     .*
   );
+
+  ym_tb_cover u_cover (.*);
 
   // Register driver
   ym_tb_axil_drv u_regs (
@@ -258,6 +259,9 @@ module ym_tb
   bit serial;
   bit irq_mode;
   bit perf_mode;
+  bit latency_mode;
+  bit early_start_mode;
+  longint unsigned early_start_first;
   int unsigned submitted = 0;
   int unsigned cmpl_seen = 0;
   int unsigned cmpl_index = 0;
@@ -276,19 +280,28 @@ module ym_tb
   // Watchdog
   always @(posedge i_clk) begin
     if (cycle == max_cycles) begin
-      note_error($sformatf("watchdog: %0d cycles, %0d of %0d jobs complete, %0d LLR beats sent",
-                           cycle, cmpl_seen, num_jobs, u_llr_src.sent));
+      note_error($sformatf(
+                 "watchdog: %0d cycles, %0d of %0d jobs complete, %0d LLR beats sent",
+                 cycle,
+                 cmpl_seen,
+                 num_jobs,
+                 u_llr_src.sent
+                 ));
       finish_case();
     end
     if (cycle != 0 && cycle % 100_000 == 0)
-      $display("[tb] cycle %0d: %0d jobs submitted, %0d completions, %0d LLR beats sent", cycle,
-               submitted, cmpl_seen, u_llr_src.sent);
+      $display(
+          "[tb] cycle %0d: %0d jobs submitted, %0d completions, %0d LLR beats sent",
+          cycle,
+          submitted,
+          cmpl_seen,
+          u_llr_src.sent
+      );
   end
 
   // Completion write responses, for the throughput measurement
   always @(posedge i_clk) begin
-    if (i_rst_n && i_m_axi_host_bvalid && o_m_axi_host_bready &&
-        i_m_axi_host_bid == HOST_ID_CMPL)
+    if (i_rst_n && i_m_axi_host_bvalid && o_m_axi_host_bready && i_m_axi_host_bid == HOST_ID_CMPL)
       cmpl_cycles.push_back(cycle);
   end
 
@@ -330,8 +343,12 @@ module ym_tb
     for (int i = 0; i < expected.size(); i++) begin
       write = expected.mask[i][0];
       if (write ? writes >= harq_aw_addr.size() : reads >= harq_ar_addr.size()) begin
-        note_error($sformatf("HARQ %s %0d at %h missing", write ? "write" : "read",
-                             write ? writes + 1 : reads + 1, expected.addr[i]));
+        note_error($sformatf(
+                   "HARQ %s %0d at %h missing",
+                   write ? "write" : "read",
+                   write ? writes + 1 : reads + 1,
+                   expected.addr[i]
+                   ));
         return;
       end
       addr = write ? harq_aw_addr[writes] : harq_ar_addr[reads];
@@ -339,31 +356,39 @@ module ym_tb
       if (addr !== expected.addr[i] || beats != int'(expected.data[i])) begin
         errors++;
         if (errors <= SHOW_MISMATCHES)
-          note_error($sformatf("HARQ %s %0d: expected %h, %0d beats, seen %h, %0d beats",
-                               write ? "write" : "read", write ? writes + 1 : reads + 1,
-                               expected.addr[i], expected.data[i], addr, beats));
+          note_error($sformatf(
+                     "HARQ %s %0d: expected %h, %0d beats, seen %h, %0d beats",
+                     write ? "write" : "read",
+                     write ? writes + 1 : reads + 1,
+                     expected.addr[i],
+                     expected.data[i],
+                     addr,
+                     beats
+                     ));
       end
       if (write) writes++;
       else reads++;
     end
     if (writes != harq_aw_addr.size() || reads != harq_ar_addr.size())
-      note_error($sformatf("HARQ bursts: %0d writes and %0d reads expected, %0d and %0d seen",
-                           writes, reads, harq_aw_addr.size(), harq_ar_addr.size()));
-    $display("[tb] HARQ bursts: %0d writes and %0d reads compared, %0d differ", writes, reads,
-             errors);
+      note_error($sformatf(
+                 "HARQ bursts: %0d writes and %0d reads expected, %0d and %0d seen",
+                 writes,
+                 reads,
+                 harq_aw_addr.size(),
+                 harq_ar_addr.size()
+                 ));
+    $display("[tb] HARQ bursts: %0d writes and %0d reads compared, %0d differ", writes, reads, errors);
   endfunction
 
   // HARQ write addresses accepted since the last hard reset, for the soft-reset trigger
   always @(posedge i_clk) begin
     if (!model_rst_n) harq_aw_count <= 0;
-    else if (i_rst_n && o_m_axi_harq_awvalid && i_m_axi_harq_awready)
-      harq_aw_count <= harq_aw_count + 1;
+    else if (i_rst_n && o_m_axi_harq_awvalid && i_m_axi_harq_awready) harq_aw_count <= harq_aw_count + 1;
   end
 
   // First cycle with a ready of the stream or the register writes since the soft reset
   always @(posedge i_clk) begin
-    if (srst_watch && srst_first_ready == '1 &&
-        (o_s_axis_llr_tready || o_s_axil_awready || o_s_axil_wready))
+    if (srst_watch && srst_first_ready == '1 && (o_s_axis_llr_tready || o_s_axil_awready || o_s_axil_wready))
       srst_first_ready <= cycle;
   end
 
@@ -405,7 +430,9 @@ module ym_tb
     string words[$];
     fd = $fopen({case_dir, "/sim_args"}, "r");
     if (fd == 0) return;
-    while ($fgets(line, fd)) begin
+    while ($fgets(
+        line, fd
+    )) begin
       split_words(line, words);
       foreach (words[i]) if (words[i].len() > 1 && words[i][0] == "+") case_args.push_back(words[i]);
     end
@@ -416,7 +443,7 @@ module ym_tb
   function automatic bit case_flag(string name);
     if ($test$plusargs(name)) return 1;
     foreach (case_args[i])
-      if (case_args[i].len() > name.len() && case_args[i].substr(1, name.len()) == name) return 1;
+    if (case_args[i].len() > name.len() && case_args[i].substr(1, name.len()) == name) return 1;
     return 0;
   endfunction
 
@@ -453,8 +480,7 @@ module ym_tb
     end
     load_case_args();
     cfg = new();
-    if (!cfg.load({case_dir, "/config.txt"})) setup_error($sformatf("cannot open %s/config.txt",
-                                                                      case_dir));
+    if (!cfg.load({case_dir, "/config.txt"})) setup_error($sformatf("cannot open %s/config.txt", case_dir));
     desc_base = cfg.need("desc_base");
     desc_size = int'(cfg.need("desc_size"));
     cmpl_base = cfg.need("cmpl_base");
@@ -472,6 +498,9 @@ module ym_tb
       seed = int'(value);
     end
     perf_mode = case_flag("perf");
+    early_start_first = 0;
+    early_start_mode = case_value("early_start", early_start_first);
+    latency_mode = case_flag("latency") || early_start_mode;
     if (desc_size == 0 || desc_size > 65536 || cmpl_size == 0 || cmpl_size > 65536)
       note_error("ring sizes must be 1 to 65536 entries");
     if (num_jobs >= desc_size)
@@ -501,11 +530,11 @@ module ym_tb
     end
     if (error_count != 0) finish_case();
 
-    $display("[tb] case %s: %0d jobs, serial %0d, %s, host latency %0d..%0d, HARQ latency %0d..%0d, backpressure %0d%%, stream gap %0d%%, seed %0d",
-             case_name, num_jobs, serial, irq_mode ? "interrupt" : "polling",
-             cfg.get("host_lat_min", 1), cfg.get("host_lat_max", 1), cfg.get("harq_lat_min", 1),
-             cfg.get("harq_lat_max", 1), cfg.get("backpressure", 0), cfg.get("stream_gap", 0),
-             seed);
+    $display(
+        "[tb] case %s: %0d jobs, serial %0d, %s, host latency %0d..%0d, HARQ latency %0d..%0d, backpressure %0d%%, stream gap %0d%%, seed %0d",
+        case_name, num_jobs, serial, irq_mode ? "interrupt" : "polling", cfg.get("host_lat_min", 1), cfg.get(
+        "host_lat_max", 1), cfg.get("harq_lat_min", 1), cfg.get("harq_lat_max", 1), cfg.get("backpressure", 0
+        ), cfg.get("stream_gap", 0), seed);
   endtask
 
   // Model settings, taken once per run
@@ -590,28 +619,24 @@ module ym_tb
     if (resp !== AXI_RESP_OKAY || data !== ID_VALUE)
       note_error($sformatf("ID read in the first cycle after reset: %h response %0d", data, resp));
     if (write_resp !== AXI_RESP_OKAY)
-      note_error($sformatf("DESC_BASE_LO write in the first cycle after reset: response %0d",
-                           write_resp));
+      note_error($sformatf("DESC_BASE_LO write in the first cycle after reset: response %0d", write_resp));
     expect_reg(REG_DESC_BASE_LO, desc_base[31:0], '1, "DESC_BASE_LO written in the first cycle");
     $display("[tb] cycle %0d: reset released after %0d cycles, ID %h", cycle, hold, data);
   endtask
 
   // Compare a register with its expected value under a mask
-  task automatic expect_reg(logic [AXIL_ADDR_W-1:0] addr, logic [31:0] value, logic [31:0] mask,
-                            string what);
+  task automatic expect_reg(logic [AXIL_ADDR_W-1:0] addr, logic [31:0] value, logic [31:0] mask, string what);
     logic [31:0] data;
     u_regs.read_ok(addr, data);
     if (((data ^ value) & mask) !== '0)
-      note_error($sformatf("%s: register %h expected %h seen %h (mask %h)", what, addr, value,
-                           data, mask));
+      note_error($sformatf("%s: register %h expected %h seen %h (mask %h)", what, addr, value, data, mask));
   endtask
 
   // Ring and interrupt setup
   task automatic program_registers();
     logic [31:0] data;
     expect_reg(REG_VERSION, VERSION_VALUE, '1, "VERSION");
-    expect_reg(REG_BUILD, {14'b0, HARQ_COMPAND, DUAL_ISSUE, 6'b0, 10'(Z_MAX)}, 32'h0003_03FF,
-               "BUILD");
+    expect_reg(REG_BUILD, {14'b0, HARQ_COMPAND, DUAL_ISSUE, 6'b0, 10'(Z_MAX)}, 32'h0003_03FF, "BUILD");
     u_regs.write_ok(REG_DESC_BASE_LO, desc_base[31:0]);
     u_regs.write_ok(REG_DESC_BASE_HI, desc_base[63:32]);
     u_regs.write_ok(REG_DESC_SIZE, desc_size);
@@ -627,8 +652,8 @@ module ym_tb
     expect_reg(REG_CMPL_PROD, 0, '1, "CMPL_PROD after reset");
     expect_reg(REG_CMPL_CONS, 0, '1, "CMPL_CONS after reset");
     u_regs.write_ok(REG_CONTROL, 32'h1);
-    $display("[tb] cycle %0d: rings at %h (%0d) and %h (%0d), IRQ_ENABLE %h, enabled", cycle,
-             desc_base, desc_size, cmpl_base, cmpl_size, irq_enable);
+    $display("[tb] cycle %0d: rings at %h (%0d) and %h (%0d), IRQ_ENABLE %h, enabled", cycle, desc_base,
+             desc_size, cmpl_base, cmpl_size, irq_enable);
   endtask
 
   task automatic check_config_registers(string when);
@@ -664,8 +689,7 @@ module ym_tb
   task automatic wait_completions(int unsigned target, int unsigned expected_total);
     logic [31:0] status;
     if (cycle < cmpl_hold_until) begin
-      $display("[tb] cycle %0d: completion ring left undrained until cycle %0d", cycle,
-               cmpl_hold_until);
+      $display("[tb] cycle %0d: completion ring left undrained until cycle %0d", cycle, cmpl_hold_until);
       while (cycle < cmpl_hold_until) @(posedge i_clk);
     end
     while (cmpl_seen < target) begin
@@ -697,19 +721,29 @@ module ym_tb
       if (mismatches > SHOW_MISMATCHES) continue;
       for (int b = 0; b < AXI_STRB_W; b++) begin
         if (differ[8*b+:8] !== 8'h00) begin
-          note_error($sformatf("%s: byte %h expected %h seen %h", label,
-                               expected.addr[i] + 64'(b), expected.data[i][8*b+:8], seen[8*b+:8]));
+          note_error($sformatf(
+                     "%s: byte %h expected %h seen %h",
+                     label,
+                     expected.addr[i] + 64'(b),
+                     expected.data[i][8*b+:8],
+                     seen[8*b+:8]
+                     ));
           break;
         end
       end
       if (mismatches == 1)
-        $display("[tb] %s beat %h\n  expected %h\n  seen     %h\n  mask     %h", label,
-                 expected.addr[i], expected.data[i], seen, expected.mask[i]);
+        $display(
+            "[tb] %s beat %h\n  expected %h\n  seen     %h\n  mask     %h",
+            label,
+            expected.addr[i],
+            expected.data[i],
+            seen,
+            expected.mask[i]
+        );
     end
     if (mismatches > SHOW_MISMATCHES)
       note_error($sformatf("%s: %0d of %0d beats differ", label, mismatches, expected.size()));
-    else
-      $display("[tb] %s: %0d beats compared, %0d differ", label, expected.size(), mismatches);
+    else $display("[tb] %s: %0d beats compared, %0d differ", label, expected.size(), mismatches);
     return mismatches;
   endfunction
 
@@ -776,8 +810,7 @@ module ym_tb
     fork
       run_jobs(0);
       begin
-        while (u_llr_src.sent < at_beat && (at_cycle == 0 || cycle < at_cycle))
-          @(posedge i_clk);
+        while (u_llr_src.sent < at_beat && (at_cycle == 0 || cycle < at_cycle)) @(posedge i_clk);
         repeat (u_regs.next_rand() % 64) @(posedge i_clk);
 
         // Optionally hold the reset back until both memories have a burst in flight
@@ -792,9 +825,10 @@ module ym_tb
       end
     join_any
     disable fork;
-    $display("[tb] cycle %0d: hard reset with %0d LLR beats sent, %0d completions seen, host memory %s, HARQ memory %s",
-             cycle, u_llr_src.sent, cmpl_seen, u_host_mem.idle() ? "idle" : "busy",
-             u_harq_mem.idle() ? "idle" : "busy");
+    $display(
+        "[tb] cycle %0d: hard reset with %0d LLR beats sent, %0d completions seen, host memory %s, HARQ memory %s",
+        cycle, u_llr_src.sent, cmpl_seen, u_host_mem.idle() ? "idle" : "busy",
+        u_harq_mem.idle() ? "idle" : "busy");
   endtask
 
   // Soft reset at the Nth accepted HARQ write address, with every earlier beat sent
@@ -808,26 +842,26 @@ module ym_tb
     u_llr_src.pause_at = longint'(pause);
     u_regs.write_ok(REG_DESC_PROD, num_jobs % desc_size);
     submitted = num_jobs;
-    $display("[tb] cycle %0d: %0d jobs submitted, soft reset at HARQ write address %0d after %0d completion writes",
-             cycle, num_jobs, at_aw, min_cmpl);
+    $display(
+        "[tb] cycle %0d: %0d jobs submitted, soft reset at HARQ write address %0d after %0d completion writes",
+        cycle, num_jobs, at_aw, min_cmpl);
     while (harq_aw_count < at_aw || cmpl_cycles.size() < min_cmpl) @(posedge i_clk);
-    $display("[tb] cycle %0d: %0d HARQ write addresses, %0d completion writes, %0d LLR beats",
-             cycle, harq_aw_count, cmpl_cycles.size(), u_llr_src.sent);
+    $display("[tb] cycle %0d: %0d HARQ write addresses, %0d completion writes, %0d LLR beats", cycle,
+             harq_aw_count, cmpl_cycles.size(), u_llr_src.sent);
 
     // The case must reach its condition, or it tests nothing
     if (harq_aw_count != at_aw)
-      note_error($sformatf("soft reset requested at HARQ write address %0d instead of %0d",
-                           harq_aw_count, at_aw));
+      note_error($sformatf(
+                 "soft reset requested at HARQ write address %0d instead of %0d", harq_aw_count, at_aw));
     if (u_llr_src.sent != pause)
-      note_error($sformatf("%0d of %0d LLR beats before the soft reset accepted", u_llr_src.sent,
-                           pause));
-    if (!u_harq_mem.writes_open())
-      note_error("no HARQ write in flight when the soft reset was requested");
+      note_error($sformatf("%0d of %0d LLR beats before the soft reset accepted", u_llr_src.sent, pause));
+    if (!u_harq_mem.writes_open()) note_error("no HARQ write in flight when the soft reset was requested");
   endtask
 
   // Soft reset in mid-packet or during HARQ writes, then the jobs listed after it
   task automatic soft_reset_case();
     longint unsigned at_beat;
+    longint unsigned delay;
     int unsigned jobs_after;
     logic [31:0] data;
     logic [31:0] status;
@@ -835,14 +869,24 @@ module ym_tb
     longint unsigned write_b_cycle;
     bit in_progress;
     jobs_after = int'(cfg.need("jobs_after_reset"));
+    delay = 0;
     if (cfg.has("soft_reset_at_beat")) begin
       at_beat = cfg.need("soft_reset_at_beat");
       u_llr_src.pause_at = longint'(at_beat);
       u_regs.write_ok(REG_DESC_PROD, num_jobs % desc_size);
       submitted = num_jobs;
-      $display("[tb] cycle %0d: %0d jobs submitted, soft reset after LLR beat %0d", cycle,
-               num_jobs, at_beat);
-      while (u_llr_src.sent < at_beat) @(posedge i_clk);
+      $display("[tb] cycle %0d: %0d jobs submitted, soft reset after LLR beat %0d", cycle, num_jobs, at_beat);
+      while (u_llr_src.sent < at_beat || cmpl_cycles.size() < int'(cfg.get(
+          "soft_reset_after_completions", 0
+      )))
+      @(posedge i_clk);
+
+      // Let the design work on the beats it has before the reset hits
+      if (case_value("soft_reset_delay", delay)) begin
+        $display("[tb] cycle %0d: beat %0d accepted, %0d completion writes, soft reset in %0d cycles", cycle,
+                 at_beat, cmpl_cycles.size(), delay);
+        repeat (delay) @(posedge i_clk);
+      end
     end else begin
       harq_soft_reset_trigger();
     end
@@ -871,11 +915,9 @@ module ym_tb
           if (in_progress) begin
             last_busy_ar = u_regs.last_ar_cycle;
             if (!status[1])
-              note_error($sformatf("STATUS %h shows no soft reset while CONTROL %h does", status,
-                                   data));
+              note_error($sformatf("STATUS %h shows no soft reset while CONTROL %h does", status, data));
             if (srst_first_ready <= last_busy_ar)
-              note_error($sformatf("ready high in cycle %0d during the soft reset",
-                                   srst_first_ready));
+              note_error($sformatf("ready high in cycle %0d during the soft reset", srst_first_ready));
           end
         end
       end
@@ -883,8 +925,7 @@ module ym_tb
     srst_watch = 0;
     if (last_busy_ar != 0 && write_b_cycle <= last_busy_ar)
       note_error("register write accepted during the soft reset");
-    $display("[tb] cycle %0d: soft reset done, last seen in progress at cycle %0d", cycle,
-             last_busy_ar);
+    $display("[tb] cycle %0d: soft reset done, last seen in progress at cycle %0d", cycle, last_busy_ar);
 
     // Ring indices cleared, configuration kept
     expect_reg(REG_DESC_PROD, 0, '1, "DESC_PROD after soft reset");
@@ -897,10 +938,18 @@ module ym_tb
     irq_check_en <= 1'b1;
 
     // Completions posted before the reset, and the HARQ memory the reset left
-    if (cfg.has("completions_before_reset") &&
-        cmpl_cycles.size() != int'(cfg.get("completions_before_reset", 0)))
-      note_error($sformatf("%0d completion writes before the soft reset ended, expected %0d",
-                           cmpl_cycles.size(), cfg.get("completions_before_reset", 0)));
+    if (cfg.has(
+            "completions_before_reset"
+        ) && cmpl_cycles.size() != int'(cfg.get(
+            "completions_before_reset", 0
+        )))
+      note_error($sformatf(
+                 "%0d completion writes before the soft reset ended, expected %0d",
+                 cmpl_cycles.size(),
+                 cfg.get(
+                     "completions_before_reset", 0
+                 )
+                 ));
     if (expect_harq_after_reset != null)
       void'(compare_image(expect_harq_after_reset, 1, "HARQ memory after the soft reset"));
 
@@ -940,29 +989,98 @@ module ym_tb
     $display("PERF cycles_per_block=%0d target=%0d", per_block, PERF_TARGET);
     $display("[tb] perf: %0d cycles for %0d blocks after the first completion", span, blocks);
     if (per_block > PERF_TARGET)
-      note_error($sformatf("perf: %0d cycles per block above the target of %0d", per_block,
-                           PERF_TARGET));
+      note_error($sformatf("perf: %0d cycles per block above the target of %0d", per_block, PERF_TARGET));
+  endtask
+
+  // Cycles from the TLAST of each job's packet to its completion write response
+  task automatic report_latency();
+    if (u_checker.cmpl_latency.size() < cmpl_seen) begin
+      note_error($sformatf(
+                 "latency: %0d completion responses matched to a packet, %0d completions seen",
+                 u_checker.cmpl_latency.size(),
+                 cmpl_seen
+                 ));
+      return;
+    end
+    foreach (u_checker.cmpl_latency[k])
+      $display("LATENCY job=%0d cycles=%0d tag=%h", k, u_checker.cmpl_latency[k], u_checker.cmpl_tag[k]);
+  endtask
+
+  // Early-start saving against one full iteration, for each group of four jobs from the first:
+  // pre_iter 0, pre_iter 1, then early termination off with max_iter N and N + 1
+  task automatic report_early_start();
+    int unsigned base;
+    int unsigned groups;
+    longint saved;
+    longint iteration;
+    bit layout_ok;
+    logic [AXI_DATA_W-1:0] desc[4];
+    if (!serial) begin
+      note_error("early_start: the latencies need serial 1");
+      return;
+    end
+    groups = 0;
+    for (base = int'(early_start_first); base + 3 < u_checker.cmpl_latency.size(); base += 4) begin
+
+      // Same block in all four, only the early termination and iteration fields differ
+      for (int k = 0; k < 4; k++) desc[k] = u_host_mem.get_beat(desc_base + 64'((base + k) * DESC_BYTES));
+      layout_ok = 1;
+      for (int k = 1; k < 4; k++) begin
+        if (desc[k][16] != desc[0][16] || desc[k][31:24] != desc[0][31:24] ||
+            desc[k][127:64] != desc[0][127:64])
+          layout_ok = 0;
+      end
+      if (!desc[0][21] || desc[0][37:36] != 2'd0 || !desc[1][21] || desc[1][37:36] != 2'd1 ||
+          desc[2][21] || desc[3][21] || desc[3][45:40] != desc[2][45:40] + 6'd1)
+        layout_ok = 0;
+      if (!layout_ok) begin
+        note_error($sformatf(
+                   "early_start: jobs %0d to %0d are not the four jobs of the measurement", base, base + 3));
+        return;
+      end
+
+      saved = longint'(u_checker.cmpl_latency[base]) - longint'(u_checker.cmpl_latency[base + 1]);
+      iteration = longint'(u_checker.cmpl_latency[base + 3]) -
+          longint'(u_checker.cmpl_latency[base + 2]);
+      $display("EARLY_START saved=%0d iteration=%0d jobs=%0d-%0d", saved, iteration, base, base + 3);
+      if (iteration <= 0)
+        note_error(
+            $sformatf(
+            "early_start: jobs %0d and %0d give an iteration of %0d cycles", base + 2, base + 3, iteration));
+      else if (saved < iteration)
+        note_error($sformatf(
+                   "early_start: jobs %0d and %0d save %0d cycles, less than the %0d of one iteration",
+                   base,
+                   base + 1,
+                   saved,
+                   iteration
+                   ));
+      groups++;
+    end
+    if (groups == 0)
+      note_error($sformatf("early_start: no four completions from job %0d", early_start_first));
   endtask
 
   // End-of-case checks
   task automatic final_checks();
     repeat (200) @(posedge i_clk);
     if (u_llr_src.pending() != unsent_beats)
-      note_error($sformatf("%0d LLR beats never accepted, expected %0d", u_llr_src.pending(),
-                           unsent_beats));
+      note_error($sformatf("%0d LLR beats never accepted, expected %0d", u_llr_src.pending(), unsent_beats));
     if (!u_host_mem.idle()) note_error("host memory still has transactions in flight");
     if (!u_harq_mem.idle()) note_error("HARQ memory still has transactions in flight");
     void'(compare_image(expect_host, 0, "host memory"));
     void'(compare_image(expect_harq, 1, "HARQ memory"));
     if (expect_harq_bursts != null) compare_harq_bursts(expect_harq_bursts);
     for (int i = 0; i < expect_regs.size(); i++) begin
-      expect_reg(AXIL_ADDR_W'(expect_regs.addr[i]), expect_regs.data[i][31:0],
-                 expect_regs.mask[i][31:0], "end of case");
+      expect_reg(AXIL_ADDR_W'(expect_regs.addr[i]), expect_regs.data[i][31:0], expect_regs.mask[i][31:0],
+                 "end of case");
     end
     $display("[tb] cycle %0d: %0d registers compared, host %0d/%0d and HARQ %0d/%0d bursts (write/read)",
              cycle, expect_regs.size(), u_host_mem.write_bursts, u_host_mem.read_bursts,
              u_harq_mem.write_bursts, u_harq_mem.read_bursts);
     if (perf_mode) report_perf();
+    if (latency_mode) report_latency();
+    if (early_start_mode) report_early_start();
   endtask
 
   initial begin

@@ -58,57 +58,66 @@ module ym_tb_axi_check
   end
 
   // Master outputs idle in reset
-  a_reset_idle: assert property (@(posedge i_clk)
+  a_reset_idle :
+  assert property (@(posedge i_clk)
     (!i_rst_n && reset_held) |-> !(i_awvalid || i_wvalid || i_arvalid || i_bready || i_rready))
-    else note_error($sformatf("%s: valid or ready high during reset", NAME));
+  else note_error($sformatf("%s: valid or ready high during reset", NAME));
 
   // Payload stable while waiting
-  a_aw_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_awvalid && !i_awready) |=> i_awvalid && $stable({i_awid, i_awaddr, i_awlen, i_awsize,
-                                                        i_awburst}))
-    else note_error($sformatf("%s: AW changed while stalled", NAME));
+  a_aw_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_awvalid && !i_awready) |=> i_awvalid && $stable(
+      {i_awid, i_awaddr, i_awlen, i_awsize, i_awburst}
+  ))
+  else note_error($sformatf("%s: AW changed while stalled", NAME));
 
-  a_w_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_wvalid && !i_wready) |=> i_wvalid && $stable({i_wdata, i_wstrb, i_wlast}))
-    else note_error($sformatf("%s: W changed while stalled", NAME));
+  a_w_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_wvalid && !i_wready) |=> i_wvalid && $stable(
+      {i_wdata, i_wstrb, i_wlast}
+  ))
+  else note_error($sformatf("%s: W changed while stalled", NAME));
 
-  a_ar_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_arvalid && !i_arready) |=> i_arvalid && $stable({i_arid, i_araddr, i_arlen, i_arsize,
-                                                        i_arburst}))
-    else note_error($sformatf("%s: AR changed while stalled", NAME));
+  a_ar_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_arvalid && !i_arready) |=> i_arvalid && $stable(
+      {i_arid, i_araddr, i_arlen, i_arsize, i_arburst}
+  ))
+  else note_error($sformatf("%s: AR changed while stalled", NAME));
 
-  a_b_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_bvalid && !i_bready) |=> i_bvalid && $stable({i_bid, i_bresp}))
-    else note_error($sformatf("%s: B changed while stalled", NAME));
+  a_b_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_bvalid && !i_bready) |=> i_bvalid && $stable(
+      {i_bid, i_bresp}
+  ))
+  else note_error($sformatf("%s: B changed while stalled", NAME));
 
-  a_r_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_rvalid && !i_rready) |=> i_rvalid && $stable({i_rid, i_rdata, i_rresp, i_rlast}))
-    else note_error($sformatf("%s: R changed while stalled", NAME));
+  a_r_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_rvalid && !i_rready) |=> i_rvalid && $stable(
+      {i_rid, i_rdata, i_rresp, i_rlast}
+  ))
+  else note_error($sformatf("%s: R changed while stalled", NAME));
 
   // Burst shape
-  a_aw_shape: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_aw_shape :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_awvalid |-> i_awburst == AXI_BURST_INCR && i_awsize == AXI_SIZE_64B &&
                   i_awlen < AXI_MAX_BURST && i_awaddr[5:0] == 0 &&
                   ({1'b0, i_awaddr[11:0]} + ({5'b0, i_awlen} + 13'd1) * 13'd64) <= 13'd4096)
-    else note_error($sformatf("%s: AW %h len %0d breaks the burst rules", NAME, i_awaddr,
-                              i_awlen));
+  else note_error($sformatf("%s: AW %h len %0d breaks the burst rules", NAME, i_awaddr, i_awlen));
 
-  a_ar_shape: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_ar_shape :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_arvalid |-> i_arburst == AXI_BURST_INCR && i_arsize == AXI_SIZE_64B &&
                   i_arlen < AXI_MAX_BURST && i_araddr[5:0] == 0 &&
                   ({1'b0, i_araddr[11:0]} + ({5'b0, i_arlen} + 13'd1) * 13'd64) <= 13'd4096)
-    else note_error($sformatf("%s: AR %h len %0d breaks the burst rules", NAME, i_araddr,
-                              i_arlen));
+  else note_error($sformatf("%s: AR %h len %0d breaks the burst rules", NAME, i_araddr, i_arlen));
 
   // Outstanding bursts per direction
   if (MAX_BURSTS != 0) begin : g_limit
-    a_writes_open: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      writes_open <= MAX_BURSTS)
-      else note_error($sformatf("%s: %0d write bursts outstanding", NAME, writes_open));
+    a_writes_open :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) writes_open <= MAX_BURSTS)
+    else note_error($sformatf("%s: %0d write bursts outstanding", NAME, writes_open));
 
-    a_reads_open: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      reads_open <= MAX_BURSTS)
-      else note_error($sformatf("%s: %0d read bursts outstanding", NAME, reads_open));
+    a_reads_open :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) reads_open <= MAX_BURSTS)
+    else note_error($sformatf("%s: %0d read bursts outstanding", NAME, reads_open));
   end
 
 endmodule

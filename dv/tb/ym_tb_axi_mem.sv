@@ -135,20 +135,16 @@ module ym_tb_axi_mem
   endfunction
 
   // Check the burst rules of the specification
-  function automatic void check_burst(string channel, logic [AXI_ADDR_W-1:0] addr,
-                                      logic [AXI_LEN_W-1:0] len, logic [2:0] size,
-                                      logic [1:0] burst);
+  function automatic void check_burst(string channel, logic [AXI_ADDR_W-1:0] addr, logic [AXI_LEN_W-1:0] len,
+                                      logic [2:0] size, logic [1:0] burst);
     if (burst != AXI_BURST_INCR)
       note_error($sformatf("%s %s: burst type %0d is not INCR", NAME, channel, burst));
-    if (size != AXI_SIZE_64B)
-      note_error($sformatf("%s %s: size %0d is not 64 bytes", NAME, channel, size));
+    if (size != AXI_SIZE_64B) note_error($sformatf("%s %s: size %0d is not 64 bytes", NAME, channel, size));
     if (len >= AXI_MAX_BURST)
       note_error($sformatf("%s %s: length %0d beats above 16", NAME, channel, len + 1));
-    if (addr[5:0] != 0)
-      note_error($sformatf("%s %s: address %h not 64-byte aligned", NAME, channel, addr));
+    if (addr[5:0] != 0) note_error($sformatf("%s %s: address %h not 64-byte aligned", NAME, channel, addr));
     if (int'(addr[11:0]) + (int'(len) + 1) * BEAT_BYTES > 4096)
-      note_error($sformatf("%s %s: burst at %h of %0d beats crosses 4 KB", NAME, channel, addr,
-                           len + 1));
+      note_error($sformatf("%s %s: burst at %h of %0d beats crosses 4 KB", NAME, channel, addr, len + 1));
   endfunction
 
   // Drop every transaction in flight
@@ -210,8 +206,15 @@ module ym_tb_axi_mem
         len = i_awlen < AXI_MAX_BURST ? i_awlen : AXI_LEN_W'(AXI_MAX_BURST - 1);
         aw_queue.push_back('{id: i_awid, addr: i_awaddr, len: len});
         if (trace)
-          $display("[tb] %s: cycle %0d write %0d at %h, %0d beats, ID %0d", NAME, cycle,
-                   write_bursts + aw_queue.size(), i_awaddr, i_awlen + 1, i_awid);
+          $display(
+              "[tb] %s: cycle %0d write %0d at %h, %0d beats, ID %0d",
+              NAME,
+              cycle,
+              write_bursts + aw_queue.size(),
+              i_awaddr,
+              i_awlen + 1,
+              i_awid
+          );
       end
       if (i_wvalid && o_wready) begin
         w_queue.push_back('{addr: '0, data: i_wdata, strb: i_wstrb, last: i_wlast});
@@ -225,8 +228,14 @@ module ym_tb_axi_mem
         for (int i = 0; i <= int'(aw.len); i++) begin
           beat = w_queue.pop_front();
           if (beat.last != (i == int'(aw.len)))
-            note_error($sformatf("%s W: WLAST %0d on beat %0d of a %0d-beat burst at %h", NAME,
-                                 beat.last, i, aw.len + 1, aw.addr));
+            note_error($sformatf(
+                       "%s W: WLAST %0d on beat %0d of a %0d-beat burst at %h",
+                       NAME,
+                       beat.last,
+                       i,
+                       aw.len + 1,
+                       aw.addr
+                       ));
           beat.addr = aw.addr + AXI_ADDR_W'(i * BEAT_BYTES);
           w_pending.push_back(beat);
         end
@@ -258,11 +267,18 @@ module ym_tb_axi_mem
         read_bursts++;
         reads_open++;
         if (trace)
-          $display("[tb] %s: cycle %0d read %0d at %h, %0d beats, ID %0d", NAME, cycle,
-                   read_bursts, i_araddr, i_arlen + 1, i_arid);
+          $display(
+              "[tb] %s: cycle %0d read %0d at %h, %0d beats, ID %0d",
+              NAME,
+              cycle,
+              read_bursts,
+              i_araddr,
+              i_arlen + 1,
+              i_arid
+          );
         if (rresp_err_id < 0 || int'(i_arid) == rresp_err_id) counted_reads++;
-        resp = ((rresp_err_id < 0 || int'(i_arid) == rresp_err_id) &&
-                listed(rresp_err_at, counted_reads)) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+        resp = ((rresp_err_id < 0 || int'(i_arid) == rresp_err_id) && listed(rresp_err_at, counted_reads)) ?
+            AXI_RESP_SLVERR : AXI_RESP_OKAY;
         if (resp != AXI_RESP_OKAY) begin
           error_responses++;
           $display("[tb] %s: SLVERR on read burst %0d at %h", NAME, counted_reads, i_araddr);

@@ -164,15 +164,13 @@ module ym_tb_axil_drv
   task automatic read_ok(input logic [AXIL_ADDR_W-1:0] addr, output logic [AXIL_DATA_W-1:0] data);
     logic [1:0] resp;
     read32(addr, data, resp);
-    if (resp !== AXI_RESP_OKAY)
-      note_error($sformatf("register read %h got response %0d", addr, resp));
+    if (resp !== AXI_RESP_OKAY) note_error($sformatf("register read %h got response %0d", addr, resp));
   endtask
 
   // A write and a read whose addresses are offered in the same cycle
-  task automatic write_read_together(input logic [AXIL_ADDR_W-1:0] write_addr,
-                                     input logic [AXIL_DATA_W-1:0] write_data,
-                                     input logic [AXIL_ADDR_W-1:0] read_addr,
-                                     output logic [AXIL_DATA_W-1:0] read_data);
+  task automatic write_read_together(
+      input logic [AXIL_ADDR_W-1:0] write_addr, input logic [AXIL_DATA_W-1:0] write_data,
+      input logic [AXIL_ADDR_W-1:0] read_addr, output logic [AXIL_DATA_W-1:0] read_data);
     logic [1:0] write_resp;
     logic [1:0] read_resp;
     while (write_busy || read_busy) @(posedge i_clk);
@@ -182,8 +180,8 @@ module ym_tb_axil_drv
       read32(read_addr, read_data, read_resp, 1'b1);
     join
     if (write_resp != AXI_RESP_OKAY || read_resp != AXI_RESP_OKAY)
-      note_error($sformatf("paired access %h/%h got responses %0d/%0d", write_addr, read_addr,
-                           write_resp, read_resp));
+      note_error($sformatf(
+                 "paired access %h/%h got responses %0d/%0d", write_addr, read_addr, write_resp, read_resp));
   endtask
 
 endmodule

@@ -180,45 +180,63 @@ module ym_tb_checker
   );
 
   // Host port IDs
-  a_host_write_id: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_host_write_id :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_m_axi_host_awvalid |-> o_m_axi_host_awid inside {HOST_ID_OUT, HOST_ID_CMPL})
-    else note_error($sformatf("m_axi_host: write ID %0d", o_m_axi_host_awid));
+  else note_error($sformatf("m_axi_host: write ID %0d", o_m_axi_host_awid));
 
-  a_host_read_id: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_host_read_id :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_m_axi_host_arvalid |-> o_m_axi_host_arid == HOST_ID_DESC)
-    else note_error($sformatf("m_axi_host: read ID %0d", o_m_axi_host_arid));
+  else note_error($sformatf("m_axi_host: read ID %0d", o_m_axi_host_arid));
 
   // Slave outputs idle in reset, from its second cycle
-  a_slave_reset_idle: assert property (@(posedge i_clk)
+  a_slave_reset_idle :
+  assert property (@(posedge i_clk)
     (!i_rst_n && reset_held) |-> !(o_s_axil_awready || o_s_axil_wready || o_s_axil_bvalid ||
                                    o_s_axil_arready || o_s_axil_rvalid || o_s_axis_llr_tready ||
                                    o_irq))
-    else note_error("register slave, stream or interrupt active during reset");
+  else note_error("register slave, stream or interrupt active during reset");
 
   // Register slave responses stable while waiting
-  a_axil_b_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_s_axil_bvalid && !i_s_axil_bready) |=> o_s_axil_bvalid && $stable(o_s_axil_bresp))
-    else note_error("s_axil: B changed while stalled");
+  a_axil_b_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_s_axil_bvalid && !i_s_axil_bready) |=> o_s_axil_bvalid && $stable(
+      o_s_axil_bresp
+  ))
+  else note_error("s_axil: B changed while stalled");
 
-  a_axil_r_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_axil_r_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_s_axil_rvalid && !i_s_axil_rready) |=>
-        o_s_axil_rvalid && $stable({o_s_axil_rdata, o_s_axil_rresp}))
-    else note_error("s_axil: R changed while stalled");
+        o_s_axil_rvalid && $stable(
+      {o_s_axil_rdata, o_s_axil_rresp}
+  ))
+  else note_error("s_axil: R changed while stalled");
 
   // Testbench drivers keep their own payloads stable
-  a_axil_aw_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_s_axil_awvalid && !o_s_axil_awready) |=> i_s_axil_awvalid && $stable(i_s_axil_awaddr))
-    else note_error("testbench: s_axil AW changed while stalled");
+  a_axil_aw_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_s_axil_awvalid && !o_s_axil_awready) |=> i_s_axil_awvalid && $stable(
+      i_s_axil_awaddr
+  ))
+  else note_error("testbench: s_axil AW changed while stalled");
 
-  a_axil_w_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_axil_w_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_s_axil_wvalid && !o_s_axil_wready) |=>
-        i_s_axil_wvalid && $stable({i_s_axil_wdata, i_s_axil_wstrb}))
-    else note_error("testbench: s_axil W changed while stalled");
+        i_s_axil_wvalid && $stable(
+      {i_s_axil_wdata, i_s_axil_wstrb}
+  ))
+  else note_error("testbench: s_axil W changed while stalled");
 
-  a_axis_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_axis_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_s_axis_llr_tvalid && !o_s_axis_llr_tready) |=> i_s_axis_llr_tvalid &&
-        $stable({i_s_axis_llr_tdata, i_s_axis_llr_tuser, i_s_axis_llr_tlast}))
-    else note_error("testbench: stream beat changed while stalled");
+        $stable(
+      {i_s_axis_llr_tdata, i_s_axis_llr_tuser, i_s_axis_llr_tlast}
+  ))
+  else note_error("testbench: stream beat changed while stalled");
 
   // Interrupt shadow from the register writes and completion responses seen at the ports
   logic [AXIL_ADDR_W-1:0] write_addr;
@@ -286,16 +304,125 @@ module ym_tb_checker
     end
   end
 
-  a_irq_disabled: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_irq_disabled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     off_cycles > IRQ_SETTLE && enable_shadow == '0 && !write_open |-> !o_irq)
-    else note_error("o_irq high with IRQ_ENABLE zero");
+  else note_error("o_irq high with IRQ_ENABLE zero");
 
-  a_irq_posted: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_irq_posted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     on_cycles > IRQ_SETTLE && cmpl_pending && !write_open |-> o_irq)
-    else note_error("o_irq low after a completion was posted with its interrupt enabled");
+  else note_error("o_irq low after a completion was posted with its interrupt enabled");
 
-  a_irq_cleared: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_irq_cleared :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     quiet_cycles > IRQ_SETTLE && !cmpl_pending && !write_open |-> !o_irq)
-    else note_error("o_irq high after IRQ_STATUS was cleared with no completion since");
+  else note_error("o_irq high after IRQ_STATUS was cleared with no completion since");
+
+  // Packet ends and completion writes, matched by tag in order
+  longint unsigned port_cycle;
+  logic in_packet;
+  logic [TAG_W-1:0] packet_tag;
+  logic [TAG_W-1:0] tlast_tag[$];
+  longint unsigned tlast_cycle[$];
+  bit tlast_taken[$];
+  logic [AXI_ID_W-1:0] host_aw_id[$];
+  longint unsigned host_aw_cycle[$];
+  logic [TAG_W-1:0] host_w_tag[$];
+  longint unsigned host_w_cycle[$];
+  bit host_w_open;
+  longint unsigned cmpl_tlast_open[$];
+  logic [TAG_W-1:0] cmpl_tag_open[$];
+
+  // One entry per completion write response, read by the testbench
+  logic [TAG_W-1:0] cmpl_tag[$];
+  longint unsigned cmpl_latency[$];
+
+  // Return the oldest TLAST of the tag not yet claimed by a completion, or -1
+  function automatic int claim_tlast(logic [TAG_W-1:0] tag);
+    foreach (tlast_tag[i]) begin
+      if (!tlast_taken[i] && tlast_tag[i] == tag) begin
+        tlast_taken[i] = 1'b1;
+        return i;
+      end
+    end
+    return -1;
+  endfunction
+
+  always @(posedge i_clk) begin
+    logic [TAG_W-1:0] tag;
+    longint unsigned start;
+    int found;
+    if (!i_rst_n) begin
+      port_cycle <= 0;
+      in_packet <= 1'b0;
+      packet_tag <= '0;
+      host_w_open = 1'b0;
+      tlast_tag.delete();
+      tlast_cycle.delete();
+      tlast_taken.delete();
+      host_aw_id.delete();
+      host_aw_cycle.delete();
+      host_w_tag.delete();
+      host_w_cycle.delete();
+      cmpl_tlast_open.delete();
+      cmpl_tag_open.delete();
+      cmpl_tag.delete();
+      cmpl_latency.delete();
+    end else begin
+      port_cycle <= port_cycle + 1;
+
+      // Record the end of every packet with the tag of its first beat
+      if (i_s_axis_llr_tvalid && o_s_axis_llr_tready) begin
+        tag = in_packet ? packet_tag : i_s_axis_llr_tuser;
+        if (!in_packet) packet_tag <= i_s_axis_llr_tuser;
+        in_packet <= !i_s_axis_llr_tlast;
+        if (i_s_axis_llr_tlast) begin
+          tlast_tag.push_back(tag);
+          tlast_cycle.push_back(port_cycle);
+          tlast_taken.push_back(1'b0);
+        end
+      end
+
+      // Pair write addresses and write bursts in order, because the memory may take either first
+      if (o_m_axi_host_awvalid && i_m_axi_host_awready) begin
+        host_aw_id.push_back(o_m_axi_host_awid);
+        host_aw_cycle.push_back(port_cycle);
+      end
+      if (o_m_axi_host_wvalid && i_m_axi_host_wready) begin
+        if (!host_w_open) begin
+          host_w_tag.push_back(o_m_axi_host_wdata[TAG_W-1:0]);
+          host_w_cycle.push_back(port_cycle);
+        end
+        host_w_open = !o_m_axi_host_wlast;
+      end
+
+      // A completion's first beat carries its tag, and neither its address nor its data may
+      // come before the TLAST of that tag's packet
+      while (host_aw_id.size() != 0 && host_w_tag.size() != 0) begin
+        tag = host_w_tag.pop_front();
+        start = host_w_cycle.pop_front();
+        if (host_aw_cycle[0] < start) start = host_aw_cycle[0];
+        if (host_aw_id[0] == HOST_ID_CMPL) begin
+          found = claim_tlast(tag);
+          if (found < 0 || tlast_cycle[found] >= start)
+            note_error($sformatf(
+                       "completion of tag %h written in cycle %0d before the TLAST of its packet", tag, start
+                       ));
+          cmpl_tag_open.push_back(tag);
+          cmpl_tlast_open.push_back(found < 0 ? start : tlast_cycle[found]);
+        end
+        void'(host_aw_id.pop_front());
+        void'(host_aw_cycle.pop_front());
+      end
+
+      // Latency from TLAST to the completion write response
+      if (i_m_axi_host_bvalid && o_m_axi_host_bready && i_m_axi_host_bid == HOST_ID_CMPL &&
+          cmpl_tag_open.size() != 0) begin
+        cmpl_tag.push_back(cmpl_tag_open.pop_front());
+        cmpl_latency.push_back(port_cycle - cmpl_tlast_open.pop_front());
+      end
+    end
+  end
 
 endmodule

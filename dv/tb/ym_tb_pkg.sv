@@ -97,7 +97,9 @@ package ym_tb_pkg;
       string words[$];
       fd = $fopen(path, "r");
       if (fd == 0) return 0;
-      while ($fgets(line, fd)) begin
+      while ($fgets(
+          line, fd
+      )) begin
         split_words(line, words);
         if (words.size() < 2 || words[0].substr(0, 0) == "#") continue;
         if (words[0] == "inject") begin
@@ -105,10 +107,12 @@ package ym_tb_pkg;
           else inject.push_back('{kind: words[1], index: int'(parse_number(words[2])), job: -1});
         end else if (words[0] == "inject_job") begin
           if (words.size() < 4) note_error($sformatf("inject_job line needs KIND JOB N: %s", line));
-          else inject.push_back('{kind: words[1], index: int'(parse_number(words[3])),
-                                 job: int'(parse_number(words[2]))});
-        end else if (words[0].len() > 4 &&
-                     words[0].substr(words[0].len() - 4, words[0].len() - 1) == "_err") begin
+          else
+            inject.push_back('{kind: words[1], index: int'(parse_number(words[3])),
+                             job: int'(parse_number(words[2]))});
+        end else if (words[0].len() > 4 && words[0].substr(
+                words[0].len() - 4, words[0].len() - 1
+            ) == "_err") begin
           inject.push_back('{kind: words[0], index: int'(parse_number(words[1])), job: -1});
         end else begin
           value[words[0]] = parse_number(words[1]);
@@ -169,7 +173,9 @@ package ym_tb_pkg;
       fd = $fopen(file_path, "r");
       if (fd == 0) return -1;
       line_number = 0;
-      while ($fgets(line, fd)) begin
+      while ($fgets(
+          line, fd
+      )) begin
         line_number++;
         if (line.len() < 2 || line.substr(0, 0) == "#") continue;
         field_a = '0;

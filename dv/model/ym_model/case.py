@@ -382,6 +382,7 @@ class CaseBuilder:
         for job in (j for j in self.jobs if j.phase == "preload"):
             outcome = model.run(job.desc, job.packets[-1].llrs)
             self._log_job(job, outcome, "preloaded")
+        self._patch_harq(harq)
         self.harq_init = harq.copy()
         model.harq_bus = BusCounter("harq")
         model.host_bus = BusCounter("host")
@@ -392,6 +393,18 @@ class CaseBuilder:
             self._run_main(model)
         self.harq = harq
         self.harq_bus_trace = model.harq_bus.trace
+
+    def _patch_harq(self, harq):
+        """Set bits in bytes of the initial HARQ image, after the preloaded jobs."""
+        for entry in self.config.get("harq_patch") or []:
+            buf = entry["harq"]
+            if buf not in self.harq_addr:
+                raise ValueError(f"harq_patch: no job uses HARQ buffer {buf}")
+            addr = self.harq_addr[buf] + int(entry.get("byte", 0))
+            value = int(harq.read(addr, 1)[0]) | int(entry["set"])
+            harq.write(addr, np.array([value & 0xFF], dtype=np.uint8))
+            self.log.append(f"HARQ buffer {buf} byte {int(entry.get('byte', 0))} set to {value:#04x} "
+                            "before the first job")
 
     def _cmpl_addr(self, job):
         return self.cmpl_base + CMPL_BYTES * (job.ring % self.cmpl_size)
@@ -484,17 +497,28 @@ class CaseBuilder:
         cfg = self.soft_reset
         completed = [j for j in self.main if j.spec.get("complete")]
         if "at_beat" in cfg:
-            # The cut packet is the first job's own; nothing else of the first phase is sent
+            # The cut packet is that of job K (the first by default), and the jobs before it
+            # complete before the reset; nothing after the cut packet is sent
             at_beat = int(cfg["at_beat"])
-            first = target = self.main[0]
-            if completed or first.wrong_tags:
-                raise ValueError("with at_beat the first job's packet is cut and nothing completes")
-            if not 0 < at_beat < first.beats:
-                raise ValueError(f"at_beat must fall inside the first packet of {first.beats} beats")
-            self.sent_main = [first]
-            for job in self.main:
+            order = int(cfg.get("job", 0))
+            if not 0 <= order < len(self.main):
+                raise ValueError(f"soft_reset job {order} is not a job before the reset")
+            target = self.main[order]
+            if completed or target.wrong_tags:
+                raise ValueError("with at_beat the cut packet is the job's own and only the jobs "
+                                 "before it complete")
+            if not 0 < at_beat < target.beats:
+                raise ValueError(f"at_beat must fall inside the cut packet of {target.beats} beats")
+            for job in self.main[:order]:
+                self._complete(model, job, "before the soft reset")
+            self.sent_main = self.main[:order + 1]
+            for job in self.main[order:]:
                 self._forget_job(model, job)
-            self.soft_reset_lines += [f"soft_reset_at_beat {at_beat}"]
+            pause = sum(j.beats for j in self.main[:order]) + at_beat
+            self.soft_reset_lines += [f"soft_reset_at_beat {pause}"]
+            if order:
+                self.soft_reset_lines.append(f"soft_reset_after_completions {order}")
+            completed = self.main[:order]
         else:
             where = cfg["at_harq_write"]
             target = self.main[int(where["job"])]
