@@ -1,4 +1,4 @@
-# Line and branch coverage in Verilator
+# Line, branch and cover-bin coverage in Verilator
 
 COV_MK := $(lastword $(MAKEFILE_LIST))
 
@@ -13,6 +13,7 @@ COV_UNITS ?= ym_front_small ym_harq
 COV_MAIN := dv/coverage_main.cpp
 COV_REPORT := dv/coverage_report.py
 COV_WAIVERS := dv/coverage_waivers.txt
+COV_TESTPLAN := doc/testplan.rst
 
 # Testbench options as for the simulator, with coverage and a main that keeps
 # the coverage of failing runs. The C++ is built at -O1, which compiles several
@@ -40,7 +41,7 @@ coverage:
 	  $(COV_DIR)/merged.dat > $(COV_DIR)/annotate.log 2>&1 || { cat $(COV_DIR)/annotate.log; exit 1; }
 	@echo "coverage: annotated sources in $(COV_DIR)/annotated"
 	@$(PYTHON) $(COV_REPORT) report $(COV_DIR)/merged.dat --waivers $(COV_WAIVERS) \
-	  --out $(COV_DIR) --runs $(COV_DIR)/runs --min $(COV_MIN)
+	  --testplan $(COV_TESTPLAN) --out $(COV_DIR) --runs $(COV_DIR)/runs --min $(COV_MIN)
 
 coverage-runs: $(patsubst %,$(COV_DIR)/runs/unit-%.status,$(COV_UNITS)) \
                $(patsubst %,$(COV_DIR)/runs/top-%.status,$(COV_CASES))
@@ -81,6 +82,7 @@ $(COV_DIR)/top/%.gen: dv/tests/cases/%.yaml $(COV_MODEL)
 
 # Run one case; its coverage counts whatever the result
 $(COV_DIR)/runs/top-%.status: $(COV_DIR)/obj-top/Vcov $(COV_DIR)/top/%.gen
+	@mkdir -p $(COV_DIR)/runs
 	@if [ "$$(cat $(COV_DIR)/top/$*.gen)" != ok ]; then \
 	  rm -f $(COV_DIR)/top/$*.gen; echo "fail (case generation)" > $@; \
 	  echo "coverage: top $* FAIL (case generation, see $(COV_DIR)/top/$*.gen.log)"; exit 0; fi; \
@@ -96,7 +98,7 @@ $(COV_DIR)/runs/top-%.status: $(COV_DIR)/obj-top/Vcov $(COV_DIR)/top/%.gen
 # Run one unit testbench, after its vectors where it has a generator
 $(COV_DIR)/runs/unit-%.status: $(COV_DIR)/obj-unit-%/Vcov
 	@rm -rf $(COV_DIR)/unit/$*
-	@mkdir -p $(COV_DIR)/unit/$*
+	@mkdir -p $(COV_DIR)/unit/$* $(COV_DIR)/runs
 	@if [ -f dv/unit/$*/gen_vectors.py ] && \
 	  ! $(PYTHON) dv/unit/$*/gen_vectors.py $(COV_DIR)/unit/$* > $(COV_DIR)/unit/$*/gen.log 2>&1; then \
 	  echo "fail (vector generation)" > $@; echo "coverage: unit $* FAIL (vector generation)"; exit 0; fi; \

@@ -1,8 +1,9 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of the RTL from Verilator coverage files."""
+"""Line and branch coverage of the RTL and the testbench's cover bins from Verilator coverage files."""
 
 import argparse
 import collections
+import fnmatch
 import os
 import re
 import sys
@@ -45,20 +46,26 @@ def parse_lines(text):
     return lines
 
 
+POINT = re.compile(r"C '(.*)' (\d+)")
+
+
 def read_points(path):
-    """Points of one coverage file as (fields, count)."""
+    """Points of one coverage file as (fields, count); any other line is an error."""
     points = []
     with open(path, encoding="latin-1") as handle:
-        for raw in handle:
-            if not raw.startswith("C '"):
+        for number, raw in enumerate(handle, 1):
+            line = raw.rstrip("\n")
+            if not line or line.startswith("#"):
                 continue
-            key, _, count = raw.rstrip("\n").rpartition("' ")
+            match = POINT.fullmatch(line)
+            if not match:
+                raise ValueError(f"{path}:{number}: unparsed line '{line[:60]}'")
             fields = {}
-            for item in key[3:].split("\x01"):
+            for item in match.group(1).split("\x01"):
                 if "\x02" in item:
                     name, value = item.split("\x02", 1)
                     fields[name] = value
-            points.append((fields, int(count)))
+            points.append((fields, int(match.group(2))))
     return points
 
 
@@ -135,8 +142,7 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
-def summarize(dat_path, waivers, out_dir):
-    points = read_points(dat_path)
+def summarize(points, waivers, out_dir):
 
     # Sum each point over parameterizations and instances, so a line or branch
     # is covered when any instance ran it; files outside rtl/ and the macro
@@ -261,6 +267,132 @@ def summarize(dat_path, waivers, out_dir):
     return report, total, errors, unknown
 
 
+def testplan_section(path, title):
+    """Lines of the section of an RST file with the given title, without its heading."""
+    with open(path, encoding="utf-8") as handle:
+        lines = handle.read().split("\n")
+    for index, line in enumerate(lines[:-1]):
+        underline = lines[index + 1]
+        if (line.strip() == title and underline and len(set(underline)) == 1
+                and underline[0] in "=-~^" and len(underline) >= len(title)):
+            level = underline[0]
+            body = []
+            for next_index in range(index + 2, len(lines)):
+                following = lines[next_index + 1] if next_index + 1 < len(lines) else ""
+                if (following and len(set(following)) == 1 and following[0] in "=-~^"
+                        and len(following) >= len(lines[next_index].strip()) > 0
+                        and "=-~^".index(following[0]) <= "=-~^".index(level)):
+                    break
+                body.append(lines[next_index])
+            return body
+    raise ValueError(f"{path}: no section '{title}'")
+
+
+def list_table(lines, first_header, origin):
+    """Rows of the list-table whose first header cell is first_header."""
+    tables = []
+    inside = False
+    for line in lines:
+        stripped = line.strip()
+        if stripped.startswith(".. list-table::"):
+            tables.append([])
+            inside = True
+            continue
+        if not inside or stripped.startswith(":"):
+            continue
+        if not stripped:
+            continue
+        if stripped.startswith("* - "):
+            tables[-1].append([stripped[4:]])
+        elif stripped.startswith("- ") and tables[-1]:
+            tables[-1][-1].append(stripped[2:])
+        elif tables[-1] and line.startswith("       "):
+            tables[-1][-1][-1] += " " + stripped
+        elif not line.startswith(" "):
+            inside = False
+        else:
+            raise ValueError(f"{origin}: unparsed table line '{stripped}'")
+    for rows in tables:
+        if rows and rows[0][0].strip() == first_header:
+            return rows
+    raise ValueError(f"{origin}: no list-table headed '{first_header}'")
+
+
+def literal(cell, origin):
+    match = re.fullmatch(r"``([^`]+)``", cell.strip())
+    if not match:
+        raise ValueError(f"{origin}: expected a ``name``, found '{cell}'")
+    return match.group(1)
+
+
+def read_cover_plan(path):
+    """Covergroups of the cover-point table, and the bins listed as not reached."""
+    rows = list_table(testplan_section(path, "Cover points"), "Cover point",
+                      f"{path} Cover points")
+    groups = set()
+    for row in rows[1:]:
+        if len(row) != 3:
+            raise ValueError(f"{path}: cover-point row '{row[0]}' needs three cells")
+        for name in row[2].split(","):
+            groups.add(literal(name, f"{path} cover point '{row[0]}'"))
+
+    exclusions = []
+    rows = list_table(testplan_section(path, "Bins not reached"), "Bin",
+                      f"{path} Bins not reached")
+    for row in rows[1:]:
+        if len(row) != 2:
+            raise ValueError(f"{path}: row '{row[0]}' of Bins not reached needs two cells")
+        pattern = literal(row[0], f"{path} Bins not reached")
+        if len(row[1].split()) < 3:
+            raise ValueError(f"{path}: bin {pattern} needs a written reason")
+        exclusions.append([pattern, row[1], 0])
+    return groups, exclusions
+
+
+def check_bins(points, plan_path, out_dir):
+    """Count covergroup bins; a bin never hit must be listed with its reason."""
+    groups, exclusions = read_cover_plan(plan_path)
+    bins = collections.Counter()
+    for fields, count in points:
+        if fields.get("t") == "covergroup":
+            if "h" not in fields:
+                raise ValueError(f"covergroup point without a name: {fields}")
+            bins[fields["h"]] += count
+    errors = []
+    seen_groups = {name.split(".", 1)[0] for name in bins}
+    for group in sorted(groups - seen_groups):
+        errors.append(f"covergroup {group} of the test plan has no bin in the coverage data")
+    for group in sorted(seen_groups - groups):
+        errors.append(f"covergroup {group} is missing from the test plan's cover-point table")
+
+    hit = sum(1 for count in bins.values() if count)
+    excused = []
+    missed = []
+    for name in sorted(bins):
+        if bins[name]:
+            continue
+        for exclusion in exclusions:
+            if fnmatch.fnmatchcase(name, exclusion[0]):
+                exclusion[2] += 1
+                excused.append((name, exclusion[1]))
+                break
+        else:
+            missed.append(name)
+    for pattern, _, used in exclusions:
+        if not used:
+            errors.append(f"listed bin {pattern} matches no bin that was missed")
+        else:
+            print(f"coverage: listed in the test plan: {pattern} ({used} bins)")
+    for name in missed:
+        errors.append(f"bin {name} never hit and not listed in the test plan")
+
+    os.makedirs(out_dir, exist_ok=True)
+    with open(os.path.join(out_dir, "bins.txt"), "w") as handle:
+        for name in sorted(bins):
+            handle.write(f"{bins[name]:>10}  {name}\n")
+    return len(bins), hit, len(excused), errors
+
+
 def run_table(status_dir):
     rows = []
     if not os.path.isdir(status_dir):
@@ -283,6 +415,7 @@ def main():
     report.add_argument("--out", default="build/coverage")
     report.add_argument("--runs", help="folder of <run>.status files")
     report.add_argument("--min", type=float, default=90.0)
+    report.add_argument("--testplan", default="doc/testplan.rst")
     args = parser.parse_args()
 
     if args.command == "cases":
@@ -307,7 +440,12 @@ def main():
     if runs:
         print(f"coverage: {len(runs) - len(failed)} runs passed, {len(failed)} failed")
 
-    lines, total, errors, unknown = summarize(args.dat, waivers, args.out)
+    try:
+        points = read_points(args.dat)
+    except (OSError, ValueError) as error:
+        print(f"coverage: {error}")
+        return 1
+    lines, total, errors, unknown = summarize(points, waivers, args.out)
     print("\n".join(lines))
     print(f"coverage: {unknown['line']} lines and {unknown['branch']} branches end in a return, "
           "which Verilator never counts; they stay in the totals as missed")
@@ -320,9 +458,25 @@ def main():
     if not total["lines"][1] or not total["branches"][1]:
         print("coverage: no RTL coverage point found")
         return 1
-    if errors or line_pct < args.min or branch_pct < args.min:
-        print(f"coverage: FAIL (minimum {args.min:.1f}% each, waivers must all apply)")
+
+    # Cover bins of the testbench against the test plan
+    try:
+        bin_total, bin_hit, bin_listed, bin_errors = check_bins(points, args.testplan, args.out)
+    except (OSError, ValueError) as error:
+        print(f"coverage: cover bins: {error}")
         return 1
+    for error in bin_errors:
+        print(f"coverage: cover bins: {error}")
+    print(f"coverage: bins {bin_hit} of {bin_total} hit, {bin_listed} not hit and listed "
+          f"in the test plan (counts in {os.path.join(args.out, 'bins.txt')})")
+    if not bin_total:
+        print("coverage: no covergroup bin found")
+        return 1
+    if errors or bin_errors or line_pct < args.min or branch_pct < args.min:
+        print(f"coverage: FAIL (minimum {args.min:.1f}% each, waivers must all apply, "
+              "every bin hit or listed)")
+        return 1
+    print("coverage: PASS")
     return 0
 
 

@@ -176,7 +176,9 @@ module ym_ingress_tb;
     int n;
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open vector file %s", path);
-    while ($fscanf(fd, "%s", kind) == 1) begin
+    while ($fscanf(
+        fd, "%s", kind
+    ) == 1) begin
       case (kind)
         "T": begin
           rec_t r;
@@ -199,9 +201,29 @@ module ym_ingress_tb;
         end
         "C": begin
           ym_cb_ctx_t c;
+          int cb_idx;
+          int num_cb;
+          int cb_last;
+          int bg2;
+          int zc;
+          int kprime;
+          int ncb;
+          int k0;
+          int e;
+
+          // Scan into plain variables, because Verilator cannot scan into packed struct fields
+          n = $fscanf(fd, "%d %d %d %d %d %d %d %d %d", cb_idx, num_cb, cb_last, bg2, zc, kprime,
+                      ncb, k0, e);
           c = '0;
-          n = $fscanf(fd, "%d %d %d %d %d %d %d %d %d", c.cb_idx, c.num_cb, c.cb_last, c.bg2, c.zc,
-                      c.kprime, c.ncb, c.k0, c.e);
+          c.cb_idx = CB_IDX_W'(cb_idx);
+          c.num_cb = CB_IDX_W'(num_cb);
+          c.cb_last = cb_last[0];
+          c.bg2 = bg2[0];
+          c.zc = ZC_W'(zc);
+          c.kprime = KP_W'(kprime);
+          c.ncb = NCB_W'(ncb);
+          c.k0 = NCB_W'(k0);
+          c.e = E_W'(e);
           cb_q.push_back('{ctx: c, epoch: load_epoch});
         end
         "X": begin
@@ -213,13 +235,27 @@ module ym_ingress_tb;
         end
         "W": begin
           ym_word_t w;
-          n = $fscanf(fd, "%d %d %d %d %h", w.col, w.word, w.col_last, w.blk_last, w.data);
+          int col;
+          int word;
+          int col_last;
+          int blk_last;
+          logic [WORD_W-1:0] data;
+          n = $fscanf(fd, "%d %d %d %d %h", col, word, col_last, blk_last, data);
+          w.col = COL_W'(col);
+          w.word = WSEL_W'(word);
+          w.col_last = col_last[0];
+          w.blk_last = blk_last[0];
+          w.data = data;
           word_q.push_back('{word: w, epoch: load_epoch});
         end
         "E": begin
           ym_tb_done_t d;
+          int tag;
+          int err;
+          n = $fscanf(fd, "%d %d", tag, err);
           d = '0;
-          n = $fscanf(fd, "%d %d", d.tag, d.err);
+          d.tag = TAG_W'(tag);
+          d.err = err[0];
           done_q.push_back('{done: d, epoch: load_epoch});
         end
         "R": begin
@@ -237,8 +273,8 @@ module ym_ingress_tb;
 
     // Turn the words loaded before each fence into the words still queued after it
     foreach (fence_q[i]) fence_q[i].words_left = word_q.size() - fence_q[i].words_left;
-    $display("loaded %0d records, %0d beats, %0d contexts, %0d blocks, %0d words",
-             rec_q.size(), beat_q.size(), cb_q.size(), blk_q.size(), word_q.size());
+    $display("loaded %0d records, %0d beats, %0d contexts, %0d blocks, %0d words", rec_q.size(),
+             beat_q.size(), cb_q.size(), blk_q.size(), word_q.size());
   endtask
 
   function automatic bit chance(int pct);
@@ -264,7 +300,9 @@ module ym_ingress_tb;
         tb_ing_valid <= 1'b0;
       end
       if ((srst_clear || !tb_ing_valid || tb_ing_ready) && rec_q.size() != 0 && rec_q[0].epoch <= epoch && beats_taken >= hold_records_until &&
-          (srst_clear || !chance(stall_pct))) begin
+          (srst_clear || !chance(
+              stall_pct
+          ))) begin
         rec_t r;
         ym_tb_ctx_t t;
         r = rec_q[0];
@@ -297,12 +335,12 @@ module ym_ingress_tb;
       waited++;
     end
     if (word_q.size() > f.words_left) begin
-      $error("fence at beat %0d: %0d words still queued after %0d cycles without input",
-             beats_sent, word_q.size() - f.words_left, FENCE_WAIT);
+      $error("fence at beat %0d: %0d words still queued after %0d cycles without input", beats_sent,
+             word_q.size() - f.words_left, FENCE_WAIT);
       errors++;
     end else begin
-      $display("fence at beat %0d: blocks drained without further input after %0d cycles",
-               beats_sent, waited);
+      $display("fence at beat %0d: blocks drained without further input after %0d cycles", beats_sent,
+               waited);
     end
   endtask
 
@@ -320,7 +358,9 @@ module ym_ingress_tb;
       wait_fence();
       b = beat_q.pop_front();
       beats_sent++;
-      while (chance(stall_pct)) begin
+      while (chance(
+          stall_pct
+      )) begin
         s_tvalid <= 1'b0;
         @(posedge clk);
       end
@@ -348,7 +388,9 @@ module ym_ingress_tb;
         cb_valid <= 1'b0;
       end
       if ((srst_clear || !cb_valid || cb_ready) && (srst_clear || !quiesce_hold) && cb_q.size() != 0 &&
-          cb_q[0].epoch <= epoch && !chance(stall_pct)) begin
+          cb_q[0].epoch <= epoch && !chance(
+              stall_pct
+          )) begin
         cb <= cb_q[0].ctx;
         cb_valid <= 1'b1;
       end
@@ -396,8 +438,8 @@ module ym_ingress_tb;
           void'(word_q.pop_front());
           if (word !== w) begin
             $error("word %0d (col %0d word %0d): got col %0d word %0d last %b%b data %h, expected %h",
-                   words_seen, w.col, w.word, word.col, word.word, word.col_last, word.blk_last,
-                   word.data, w.data);
+                   words_seen, w.col, w.word, word.col, word.word, word.col_last, word.blk_last, word.data,
+                   w.data);
             errors++;
           end
         end
@@ -422,8 +464,8 @@ module ym_ingress_tb;
           end
         end
         dones_seen <= dones_seen + 1;
-        $display("transport block %0d done (tag %h err %0d) at cycle %0d", dones_seen, done.tag,
-                 done.err, cycle);
+        $display("transport block %0d done (tag %h err %0d) at cycle %0d", dones_seen, done.tag, done.err,
+                 cycle);
       end
 
       // Outcomes of the jobs a soft reset cuts are never seen
@@ -503,8 +545,7 @@ module ym_ingress_tb;
             srst_done++;
             sr_state <= SR_IDLE;
           end else if (sr_wait == 0) begin
-            $error("cut packet not dropped without a record (%0d of %0d beats)", beats_taken,
-                   sr_cur.cut_end);
+            $error("cut packet not dropped without a record (%0d of %0d beats)", beats_taken, sr_cur.cut_end);
             errors++;
             hold_records_until = 0;
             srst_done++;
