@@ -149,8 +149,8 @@ module ym_app
     assign iss_bypass[n] = wr_valid[n] && (wr_col[n] == iss_kcol);
   end
 
-  assign iss_hazard = iss_act && !i_iss_ext && pending_r[iss_kcol] && !(|iss_bypass);
-  assign iss_first_touch = !i_iss_ext && (i_iss_blk_first || !touched_r[iss_kcol]);
+  assign iss_hazard = iss_act && !i_iss_ext && ((iss_kcol < KCOL_W'(KERNEL_COLS)) ? pending_r[iss_kcol] : 1'b0) && !(|iss_bypass);
+  assign iss_first_touch = !i_iss_ext && (i_iss_blk_first || !((iss_kcol < KCOL_W'(KERNEL_COLS)) ? touched_r[iss_kcol] : 1'b0));
   assign iss_from_ch = i_iss_ext || iss_first_touch;
 
   // Pick the lowest free slot
@@ -177,8 +177,8 @@ module ym_app
   // Rotation of the stored copy, seen through a same-cycle write. The complement zc - delta
   // is formed beside delta, so that the shift network gets both from registers.
   always_comb begin
-    iss_rot = rot_r[iss_kcol];
-    iss_app = app_r[iss_kcol];
+    iss_rot = (iss_kcol < KCOL_W'(KERNEL_COLS)) ? rot_r[iss_kcol] : '0;
+    iss_app = (iss_kcol < KCOL_W'(KERNEL_COLS)) ? app_r[iss_kcol] : '0;
     for (int n = 0; n < 2; n++) begin
       if (iss_bypass[n]) begin
         iss_rot = wr_shift[n];
@@ -297,12 +297,12 @@ module ym_app
 
     assign rd2_busy = rd2_valid_r;
 
-    assign iss2_hazard = iss2_act && !i_iss2_ext && pending_r[iss2_kcol] && !(|iss2_bypass);
+    assign iss2_hazard = iss2_act && !i_iss2_ext && ((iss2_kcol < KCOL_W'(KERNEL_COLS)) ? pending_r[iss2_kcol] : 1'b0) && !(|iss2_bypass);
 
     // Rotation of the stored copy, as for the first slot
     always_comb begin
-      iss2_rot = rot_r[iss2_kcol];
-      iss2_app = app_r[iss2_kcol];
+      iss2_rot = (iss2_kcol < KCOL_W'(KERNEL_COLS)) ? rot_r[iss2_kcol] : '0;
+      iss2_app = (iss2_kcol < KCOL_W'(KERNEL_COLS)) ? app_r[iss2_kcol] : '0;
       for (int n = 0; n < 2; n++) begin
         if (iss2_bypass[n]) begin
           iss2_rot = wr_shift[n];
@@ -363,13 +363,17 @@ module ym_app
 `ifndef SYNTHESIS
     // The second slot never reads a pending column unless bypassed, never touches a column
     // first, and never meets an extension read of the first slot
-    a_no_raw_hazard2: assert property (@(posedge i_clk) disable iff (rst)
+    a_no_raw_hazard2 :
+    assert property (@(posedge i_clk) disable iff (rst)
       iss2_fire && !i_iss2_ext |-> !pending_r[iss2_kcol] || (|iss2_bypass));
-    a_touched2: assert property (@(posedge i_clk) disable iff (rst)
+    a_touched2 :
+    assert property (@(posedge i_clk) disable iff (rst)
       iss2_fire && !i_iss2_ext |-> touched_r[iss2_kcol] && !i_iss_blk_first);
-    a_ext_port: assert property (@(posedge i_clk) disable iff (rst)
+    a_ext_port :
+    assert property (@(posedge i_clk) disable iff (rst)
       iss2_ch |-> !(iss_fire && (i_iss_ext || iss_first_touch)));
-    a_pair_columns: assert property (@(posedge i_clk) disable iff (rst)
+    a_pair_columns :
+    assert property (@(posedge i_clk) disable iff (rst)
       iss_fire && iss2_fire && !i_iss_ext && !i_iss2_ext |-> (iss_kcol != iss2_kcol));
 `endif
   end else begin : g_single
@@ -466,14 +470,14 @@ module ym_app
 
   for (genvar n = 0; n < 2; n++) begin : g_free
     assign lane_free_next[n] = !seq_valid_r[n] ||
-                               (seq_k_r[n] == slot_kdeg_r[seq_slot_r[n]] - 1'b1);
+                               (seq_k_r[n] == ((32'(seq_slot_r[n]) < NUM_SLOTS) ? slot_kdeg_r[seq_slot_r[n]] : '0) - 1'b1);
   end
 
   assign lane_pop[0] = ready_valid_r[0] && lane_free_next[0];
   assign lane_pop[1] = ready_valid_r[0] && lane_free_next[1] && !lane_free_next[0];
 
   // Kernel column of each write position, from the base graph
-  logic [KCOL_W-1:0] write_col [NUM_GRAPHS][MAX_ROWS][MAX_DEG];
+  logic [KCOL_W-1:0] write_col[NUM_GRAPHS][MAX_ROWS][MAX_DEG];
 
   for (genvar g = 0; g < int'(NUM_GRAPHS); g++) begin : g_wgraph
     for (genvar r = 0; r < int'(MAX_ROWS); r++) begin : g_wrow
@@ -541,16 +545,16 @@ module ym_app
     assign seq_slot_nxt = lane_pop[n] ? ready_slot_r[0] : seq_slot_r[n];
     assign seq_k_nxt = lane_pop[n] ? '0 :
                        ((seq_k_r[n] < DEG_W'(MAX_DEG - 1)) ? seq_k_r[n] + 1'b1 : '0);
-    assign seq_row_nxt = slot_row_r[seq_slot_nxt];
-    assign seq_bg2_nxt = i_blk_ctx[slot_tag_r[seq_slot_nxt]].bg2;
+    assign seq_row_nxt = (32'(seq_slot_nxt) < NUM_SLOTS) ? slot_row_r[seq_slot_nxt] : '0;
+    assign seq_bg2_nxt = (32'(seq_slot_nxt) < NUM_SLOTS) ? i_blk_ctx[slot_tag_r[seq_slot_nxt]].bg2 : 1'b0;
 
     always_ff @(posedge i_clk) begin
-      w_pos_r <= WRITE_SLOT[seq_bg2_nxt][seq_row_nxt][seq_k_nxt];
-      w_col_r <= write_col[seq_bg2_nxt][seq_row_nxt][seq_k_nxt];
+      w_pos_r <= (seq_row_nxt < ROW_W'(MAX_ROWS)) ? ((seq_k_nxt < DEG_W'(MAX_DEG)) ? WRITE_SLOT[seq_bg2_nxt][seq_row_nxt][seq_k_nxt] : '0) : '0;
+      w_col_r <= (seq_row_nxt < ROW_W'(MAX_ROWS)) ? ((seq_k_nxt < DEG_W'(MAX_DEG)) ? write_col[seq_bg2_nxt][seq_row_nxt][seq_k_nxt] : '0) : '0;
     end
 
-    assign w_tag = slot_tag_r[seq_slot_r[n]];
-    assign w_last = (seq_k_r[n] == slot_kdeg_r[seq_slot_r[n]] - 1'b1);
+    assign w_tag = (32'(seq_slot_r[n]) < NUM_SLOTS) ? slot_tag_r[seq_slot_r[n]] : 1'b0;
+    assign w_last = (seq_k_r[n] == ((32'(seq_slot_r[n]) < NUM_SLOTS) ? slot_kdeg_r[seq_slot_r[n]] : '0) - 1'b1);
 
     // Second read of the column
     always_ff @(posedge i_clk) begin
@@ -563,11 +567,11 @@ module ym_app
       m_last_r <= {m_last_r[4:1], w_last};
       m_tag_r <= {m_tag_r[4:1], w_tag};
       m_col_r[1] <= w_col_r;
-      m_shift_r[1] <= slot_shift_r[seq_slot_r[n]][w_pos_r];
+      m_shift_r[1] <= (32'(seq_slot_r[n]) < NUM_SLOTS) ? ((32'(w_pos_r) < MAX_DEG) ? slot_shift_r[seq_slot_r[n]][w_pos_r] : '0) : '0;
       m_slot_r[1] <= seq_slot_r[n];
       m_pos_r[1] <= w_pos_r;
-      m_iter_r[1] <= slot_iter_r[seq_slot_r[n]];
-      m_qidx_r[1] <= slot_qidx_r[seq_slot_r[n]];
+      m_iter_r[1] <= (32'(seq_slot_r[n]) < NUM_SLOTS) ? slot_iter_r[seq_slot_r[n]] : '0;
+      m_qidx_r[1] <= (32'(seq_slot_r[n]) < NUM_SLOTS) ? slot_qidx_r[seq_slot_r[n]] : '0;
       for (int i = 2; i <= 5; i++) begin
         m_col_r[i] <= m_col_r[i-1];
         m_shift_r[i] <= m_shift_r[i-1];
@@ -576,9 +580,9 @@ module ym_app
         m_iter_r[i] <= m_iter_r[i-1];
         m_qidx_r[i] <= m_qidx_r[i-1];
       end
-      m_delta_r <= slot_delta_r[seq_slot_r[n]][w_pos_r];
-      m_up_r <= i_blk_ctx[w_tag].zc - slot_delta_r[seq_slot_r[n]][w_pos_r];
-      ln1_data_r <= app_r[w_col_r];
+      m_delta_r <= (32'(seq_slot_r[n]) < NUM_SLOTS) ? ((32'(w_pos_r) < MAX_DEG) ? slot_delta_r[seq_slot_r[n]][w_pos_r] : '0) : '0;
+      m_up_r <= i_blk_ctx[w_tag].zc - ((32'(seq_slot_r[n]) < NUM_SLOTS) ? ((32'(w_pos_r) < MAX_DEG) ? slot_delta_r[seq_slot_r[n]][w_pos_r] : '0) : '0);
+      ln1_data_r <= (w_col_r < KCOL_W'(KERNEL_COLS)) ? app_r[w_col_r] : '0;
     end
 
     /* verilator lint_off PINCONNECTEMPTY */  // The lane carries its own valid bits
@@ -611,7 +615,7 @@ module ym_app
     assign wr_shift[n] = m_shift_r[5];
 
     assign fail_nxt = (m_first_r[5] ? 1'b0 : fail_r) | i_ln_parity_fail[n] |
-                      (i_ln_change[n] && written_r[lane_phase[n]][m_col_r[5]]);
+                      (i_ln_change[n] && ((m_col_r[5] < KCOL_W'(KERNEL_COLS)) ? written_r[lane_phase[n]][m_col_r[5]] : 1'b0));
 
     always_ff @(posedge i_clk) begin
       if (wr_valid[n]) fail_r <= fail_nxt;
@@ -685,22 +689,25 @@ module ym_app
     end
   end
 
-  // Update the APP array, rotations and pending bits
+  // Update the APP array and rotations. Write each column at a constant index, because
+  // writes at a run-time column index turn the array into a memory that synthesis expands
+  // slowly at this width.
   always_ff @(posedge i_clk) begin
-    for (int n = 0; n < 2; n++) begin
-      if (wr_valid[n]) begin
-        app_r[wr_col[n]] <= i_ln_app[n];
-        rot_r[wr_col[n]] <= wr_shift[n];
+    for (int c = 0; c < int'(KERNEL_COLS); c++) begin
+      for (int n = 0; n < 2; n++) begin
+        if (wr_valid[n] && (wr_col[n] == KCOL_W'(c))) begin
+          app_r[c] <= i_ln_app[n];
+          rot_r[c] <= wr_shift[n];
+        end
       end
-    end
-    if (rd1_load_r) begin
-      for (int l = 0; l < int'(Z_MAX); l++) begin
-        app_r[rd1_col_r][l*APP_W+:APP_W] <= rd1_data[l*APP_W+:APP_W];
+      if (rd1_load_r && (rd1_col_r == KCOL_W'(c))) begin
+        app_r[c] <= rd1_data;
+        rot_r[c] <= '0;
       end
-      rot_r[rd1_col_r] <= '0;
     end
   end
 
+  // Track pending, touched and written columns
   always_ff @(posedge i_clk) begin
     if (rst) begin
       pending_r <= '0;
@@ -737,31 +744,48 @@ module ym_app
 
 `ifndef SYNTHESIS
   // No kernel column is read while a write to it is pending, unless bypassed
-  a_no_raw_hazard: assert property (@(posedge i_clk) disable iff (rst)
+  a_no_raw_hazard :
+  assert property (@(posedge i_clk) disable iff (rst)
     iss_fire && !i_iss_ext |-> !pending_r[iss_kcol] || (|iss_bypass));
   // Two lanes never write one column in a cycle, nor a lane and the load port
-  a_lane_distinct: assert property (@(posedge i_clk) disable iff (rst)
+  a_lane_distinct :
+  assert property (@(posedge i_clk) disable iff (rst)
     wr_valid[0] && wr_valid[1] |-> (wr_col[0] != wr_col[1]));
-  a_load_distinct: assert property (@(posedge i_clk) disable iff (rst)
+  a_load_distinct :
+  assert property (@(posedge i_clk) disable iff (rst)
     rd1_load_r |-> !(wr_valid[0] && (wr_col[0] == rd1_col_r)) &&
                    !(wr_valid[1] && (wr_col[1] == rd1_col_r)));
   // Every write clears a pending column, so each pending column is written exactly once
-  a_write_pending: assert property (@(posedge i_clk) disable iff (rst)
-    wr_valid[0] |-> pending_r[wr_col[0]]);
-  a_write_pending1: assert property (@(posedge i_clk) disable iff (rst)
-    wr_valid[1] |-> pending_r[wr_col[1]]);
+  a_write_pending :
+  assert property (@(posedge i_clk) disable iff (rst) wr_valid[0] |-> pending_r[wr_col[0]]);
+  a_write_pending1 :
+  assert property (@(posedge i_clk) disable iff (rst) wr_valid[1] |-> pending_r[wr_col[1]]);
   // A lane takes a layer only when it is free
-  a_lane_pop: assert property (@(posedge i_clk) disable iff (rst)
-    !(lane_pop[0] && lane_pop[1]));
+  a_lane_pop :
+  assert property (@(posedge i_clk) disable iff (rst) !(lane_pop[0] && lane_pop[1]));
   // The ready queue never overflows
-  a_ready_room: assert property (@(posedge i_clk) disable iff (rst)
+  a_ready_room :
+  assert property (@(posedge i_clk) disable iff (rst)
     (iss_fire && i_iss_last) || (iss2_fire && i_iss2_last) |-> !ready_valid_r[NUM_SLOTS-1] || (|lane_pop));
   // The layers of a pair end in different cycles
-  a_last_apart: assert property (@(posedge i_clk) disable iff (rst)
-    !(iss_fire && i_iss_last && iss2_fire && i_iss2_last));
+  a_last_apart :
+  assert property (@(posedge i_clk) disable iff (rst) !(iss_fire && i_iss_last && iss2_fire && i_iss2_last));
   // The stall only depends on issue fields
-  a_issue_hold: assert property (@(posedge i_clk) disable iff (rst)
-    i_iss_valid && o_iss_stall |=> i_iss_valid);
+  a_issue_hold :
+  assert property (@(posedge i_clk) disable iff (rst) !rst && i_iss_valid && o_iss_stall |=> i_iss_valid);
+  // Column and slot indexes stay inside their tables
+  a_iss_col_range :
+  assert property (@(posedge i_clk) disable iff (rst)
+    iss_fire && !i_iss_ext |-> (32'(iss_kcol) < KERNEL_COLS));
+  a_iss2_col_range :
+  assert property (@(posedge i_clk) disable iff (rst)
+    iss2_fire && !i_iss2_ext |-> (32'(iss2_kcol) < KERNEL_COLS));
+  for (genvar n = 0; n < 2; n++) begin : g_lane_checks
+    a_seq_slot_range :
+    assert property (@(posedge i_clk) disable iff (rst) seq_valid_r[n] |-> (32'(seq_slot_r[n]) < NUM_SLOTS));
+    a_wr_col_range :
+    assert property (@(posedge i_clk) disable iff (rst) wr_valid[n] |-> (32'(wr_col[n]) < KERNEL_COLS));
+  end
 `endif
 
 endmodule

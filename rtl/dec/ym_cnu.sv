@@ -85,7 +85,7 @@ module ym_cnu
 
   // Lane arithmetic
   function automatic logic signed [APP_W-1:0] sat_add(input logic signed [APP_W:0] a,
-                                                       input logic signed [APP_W:0] b);
+                                                      input logic signed [APP_W:0] b);
     logic signed [APP_W+1:0] sum;
     sum = (APP_W + 2)'(a) + (APP_W + 2)'(b);
     if (sum > (APP_W + 2)'(LLR_MAX)) return APP_W'(LLR_MAX);
@@ -101,7 +101,7 @@ module ym_cnu
   endfunction
 
   function automatic logic [MAG_STORE_W-1:0] scale(input logic [MAG_W-1:0] mag, input logic offset_ms,
-                                             input logic [3:0] beta);
+                                                   input logic [3:0] beta);
     logic [MAG_W+1:0] value;
     if (offset_ms) begin
       value = (mag > MAG_W'(beta)) ? (MAG_W + 2)'(mag - MAG_W'(beta)) : '0;
@@ -116,7 +116,7 @@ module ym_cnu
   endfunction
 
   // Lane masks per block
-  logic [Z_MAX-1:0] zc_mask [2];
+  logic [Z_MAX-1:0] zc_mask[2];
 
   for (genvar t = 0; t < 2; t++) begin : g_mask
     for (genvar l = 0; l < int'(Z_MAX); l++) begin : g_lane
@@ -255,9 +255,9 @@ module ym_cnu
         rd_pos_r[s][i] <= rd_pos_r[s][i-1];
         rd_slot_r[s][i] <= rd_slot_r[s][i-1];
       end
-      rd_bank_r[s] <= sign_bank_r[rd_row[s]];
+      rd_bank_r[s] <= (rd_row[s] < ROW_W'(MAX_ROWS)) ? sign_bank_r[rd_row[s]] : 1'b0;
     end
-    rd_rec_ok_r <= rec_valid_r[rec_raddr] && (rec_tag_r[rec_raddr] == i_rd_tag);
+    rd_rec_ok_r <= (rec_raddr < ROW_W'(MAX_ROWS)) ? rec_valid_r[rec_raddr] && (rec_tag_r[rec_raddr] == i_rd_tag) : 1'b0;
   end
 
   // Layer slots
@@ -295,24 +295,30 @@ module ym_cnu
         slot_has_ext_r[rd_slot[s]] <= 1'b1;
         slot_ext_pos_r[rd_slot[s]] <= rd_pos[s];
       end
-      if (rd_valid_r[s][0] && rd_first_r[s][0]) begin
-        for (int l = 0; l < int'(Z_MAX); l++) begin
-          slot_old_r[rd_slot_r[s][0]][l] <= rd_rec_ok_r ? rec_t'(rec_rdata[l*REC_W+:REC_W]) : '0;
+      // Write the lane-wide slot arrays at constant slot indexes, because a write of each
+      // lane at a run-time slot index is built as one write port per lane
+      for (int t = 0; t < int'(NUM_SLOTS); t++) begin
+        if (rd_valid_r[s][0] && rd_first_r[s][0] && (rd_slot_r[s][0] == SLOT_AW'(t))) begin
+          for (int l = 0; l < int'(Z_MAX); l++) begin
+            slot_old_r[t][l] <= rd_rec_ok_r ? rec_t'(rec_rdata[l*REC_W+:REC_W]) : '0;
+          end
         end
       end
       if (rd_valid_r[s][0] && !rd_ext_r[s][0]) begin
         slot_sign_r[rd_slot_r[s][0]][rd_pos_r[s][0]] <= rd_sign[s];
       end
-      if (rd_valid_r[s][2] && rd_ext_r[s][2]) begin
-        for (int l = 0; l < int'(Z_MAX); l++) begin
-          slot_ext_r[rd_slot_r[s][2]][l*CH_W+:CH_W] <= rd_v2c[s][l][CH_W-1:0];
+      for (int t = 0; t < int'(NUM_SLOTS); t++) begin
+        if (rd_valid_r[s][2] && rd_ext_r[s][2] && (rd_slot_r[s][2] == SLOT_AW'(t))) begin
+          for (int l = 0; l < int'(Z_MAX); l++) begin
+            slot_ext_r[t][l*CH_W+:CH_W] <= rd_v2c[s][l][CH_W-1:0];
+          end
         end
       end
     end
   end
 
   // Accumulate min1, min2, index and sign product
-  acc_t acc_r [NUM_ISSUE][Z_MAX];
+  acc_t acc_r[NUM_ISSUE][Z_MAX];
 
   for (genvar s = 0; s < int'(NUM_ISSUE); s++) begin : g_read
     // Select the old record and carry the old signs ahead of the data, so that the v2c stage
@@ -323,7 +329,8 @@ module ym_cnu
     always_ff @(posedge i_clk) begin
       rd_sign_r[1] <= rd_sign[s];
       rd_sign_r[2] <= rd_sign_r[1];
-      for (int l = 0; l < int'(Z_MAX); l++) rd_old_r[l] <= slot_old_r[rd_slot_r[s][1]][l];
+      for (int l = 0; l < int'(Z_MAX); l++)
+      rd_old_r[l] <= (32'(rd_slot_r[s][1]) < NUM_SLOTS) ? slot_old_r[rd_slot_r[s][1]][l] : '0;
     end
 
     // Form v2c three cycles after issue
@@ -336,8 +343,8 @@ module ym_cnu
         if (rd_ext_r[s][2]) begin
           rd_v2c[s][l] = value;
         end else begin
-          rd_v2c[s][l] = sat_add((APP_W + 1)'(value),
-                                 -c2v_value(rd_old_r[l], rd_sign_r[2][l], rd_pos_r[s][2]));
+          rd_v2c[s][l] =
+              sat_add((APP_W + 1)'(value), -c2v_value(rd_old_r[l], rd_sign_r[2][l], rd_pos_r[s][2]));
         end
       end
     end
@@ -418,17 +425,19 @@ module ym_cnu
   end
 
   assign rec_we = fin_valid_r;
-  assign rec_waddr = slot_row_r[fin_slot_r];
+  assign rec_waddr = (32'(fin_slot_r) < NUM_SLOTS) ? slot_row_r[fin_slot_r] : '0;
 
   always_comb begin
     for (int l = 0; l < int'(Z_MAX); l++) rec_wdata[l*REC_W+:REC_W] = fin_rec[l];
   end
 
   always_ff @(posedge i_clk) begin
-    if (fin_valid_r) begin
-      for (int l = 0; l < int'(Z_MAX); l++) begin
-        slot_new_r[fin_slot_r][l] <= fin_rec[l];
-        slot_sprod_r[fin_slot_r][l] <= fin_acc[l].sign;
+    for (int t = 0; t < int'(NUM_SLOTS); t++) begin
+      if (fin_valid_r && (fin_slot_r == SLOT_AW'(t))) begin
+        for (int l = 0; l < int'(Z_MAX); l++) begin
+          slot_new_r[t][l] <= fin_rec[l];
+          slot_sprod_r[t][l] <= fin_acc[l].sign;
+        end
       end
     end
   end
@@ -441,25 +450,27 @@ module ym_cnu
     end else begin
       if (i_blk_start) rec_valid_r <= '0;
       if (fin_valid_r) begin
-        rec_valid_r[slot_row_r[fin_slot_r]] <= 1'b1;
-        rec_tag_r[slot_row_r[fin_slot_r]] <= fin_tag_r;
+        rec_valid_r[rec_waddr] <= 1'b1;
+        rec_tag_r[rec_waddr] <= fin_tag_r;
       end
     end
   end
 
   // Hard decision of the extension column, one cycle after the record
   always_ff @(posedge i_clk) begin
+    logic [Z_MAX-1:0] ext_hd;
     if (ext_valid_r) begin
       for (int l = 0; l < int'(Z_MAX); l++) begin
         logic signed [CH_W-1:0] ch;
         logic signed [APP_W:0] c2v;
         logic signed [APP_W+1:0] sum;
-        ch = slot_ext_r[ext_slot_r][l*CH_W+:CH_W];
-        c2v = c2v_value(slot_new_r[ext_slot_r][l], slot_sprod_r[ext_slot_r][l] ^ ch[CH_W-1],
-                        slot_ext_pos_r[ext_slot_r]);
+        ch = (32'(ext_slot_r) < NUM_SLOTS) ? slot_ext_r[ext_slot_r][l*CH_W+:CH_W] : '0;
+        c2v = (32'(ext_slot_r) < NUM_SLOTS) ? c2v_value(slot_new_r[ext_slot_r][l], slot_sprod_r[ext_slot_r][l] ^ ch[CH_W-1],
+                        slot_ext_pos_r[ext_slot_r]) : '0;
         sum = (APP_W + 2)'(ch) + (APP_W + 2)'(c2v);
-        slot_ext_hd_r[ext_slot_r][l] <= slot_has_ext_r[ext_slot_r] && sum[APP_W+1];
+        ext_hd[l] = (32'(ext_slot_r) < NUM_SLOTS) ? slot_has_ext_r[ext_slot_r] && sum[APP_W+1] : 1'b0;
       end
+      slot_ext_hd_r[ext_slot_r] <= ext_hd;
     end
   end
 
@@ -499,8 +510,9 @@ module ym_cnu
       ln3_last_r <= i_ln_last[n];
       ln3_pos_r <= i_ln_pos[n];
       ln3_slot_r <= i_ln_slot[n];
-      ln3_sign_r <= slot_sign_r[i_ln_slot[n]][i_ln_pos[n]];
-      for (int l = 0; l < int'(Z_MAX); l++) ln3_old_r[l] <= slot_old_r[i_ln_slot[n]][l];
+      ln3_sign_r <= (32'(i_ln_slot[n]) < NUM_SLOTS) ? ((32'(i_ln_pos[n]) < MAX_DEG) ? slot_sign_r[i_ln_slot[n]][i_ln_pos[n]] : '0) : '0;
+      for (int l = 0; l < int'(Z_MAX); l++)
+      ln3_old_r[l] <= (32'(i_ln_slot[n]) < NUM_SLOTS) ? slot_old_r[i_ln_slot[n]][l] : '0;
     end
 
     always_ff @(posedge i_clk) begin
@@ -522,16 +534,16 @@ module ym_cnu
       end
     end
 
-    assign mask = zc_mask[slot_tag_r[ln4_slot_r]];
+    assign mask = (32'(ln4_slot_r) < NUM_SLOTS) ? zc_mask[slot_tag_r[ln4_slot_r]] : '0;
 
     always_comb begin
       for (int l = 0; l < int'(Z_MAX); l++) begin
         logic signed [APP_W-1:0] v2c;
         logic signed [APP_W-1:0] value;
         v2c = ln4_v2c_r[l*APP_W+:APP_W];
-        new_sign[l] = slot_sprod_r[ln4_slot_r][l] ^ v2c[APP_W-1];
+        new_sign[l] = ((32'(ln4_slot_r) < NUM_SLOTS) ? slot_sprod_r[ln4_slot_r][l] : 1'b0) ^ v2c[APP_W-1];
         value = sat_add((APP_W + 1)'(v2c),
-                        c2v_value(slot_new_r[ln4_slot_r][l], new_sign[l], ln4_pos_r));
+                        (32'(ln4_slot_r) < NUM_SLOTS) ? c2v_value(slot_new_r[ln4_slot_r][l], new_sign[l], ln4_pos_r) : '0);
         new_app[l*APP_W+:APP_W] = value;
         new_hd[l] = value[APP_W-1] && mask[l];
       end
@@ -550,11 +562,11 @@ module ym_cnu
       o_ln_app[n] <= new_app;
       o_ln_hd[n] <= new_hd;
       change_lanes_r <= (new_hd ^ ln4_old_hd_r) & mask;
-      parity_lanes_r <= ln4_last_r ? ((parity_nxt ^ slot_ext_hd_r[ln4_slot_r]) & mask) : '0;
-      sign_waddr[n] <= slot_sign_base_r[ln4_slot_r] + SIGN_AW'(ln4_pos_r);
+      parity_lanes_r <= ln4_last_r ? ((parity_nxt ^ ((32'(ln4_slot_r) < NUM_SLOTS) ? slot_ext_hd_r[ln4_slot_r] : '0)) & mask) : '0;
+      sign_waddr[n] <= ((32'(ln4_slot_r) < NUM_SLOTS) ? slot_sign_base_r[ln4_slot_r] : '0) + SIGN_AW'(ln4_pos_r);
       sign_wdata[n] <= new_sign;
-      sign_wrow[n] <= slot_row_r[ln4_slot_r];
-      sign_wissue[n] <= slot_issue_r[ln4_slot_r];
+      sign_wrow[n] <= (32'(ln4_slot_r) < NUM_SLOTS) ? slot_row_r[ln4_slot_r] : '0;
+      sign_wissue[n] <= (32'(ln4_slot_r) < NUM_SLOTS) ? slot_issue_r[ln4_slot_r] : '0;
     end
 
     // Reduce over the lanes after the register, off the adder path
@@ -575,17 +587,36 @@ module ym_cnu
 
 `ifndef SYNTHESIS
   // Both lanes never write signs of one row in the same cycle
-  a_sign_rows: assert property (@(posedge i_clk) disable iff (rst)
+  a_sign_rows :
+  assert property (@(posedge i_clk) disable iff (rst)
     sign_we[0] && sign_we[1] |-> (sign_wrow[0] != sign_wrow[1]));
   // The layers of a pair never start or end in the same cycle
   if (DUAL_ISSUE) begin : g_dual_checks
-    a_first_apart: assert property (@(posedge i_clk) disable iff (rst)
+    a_first_apart :
+    assert property (@(posedge i_clk) disable iff (rst)
       !(rd_fire[0] && rd_first[0] && rd_fire[1] && rd_first[1]));
-    a_fin_apart: assert property (@(posedge i_clk) disable iff (rst)
+    a_fin_apart :
+    assert property (@(posedge i_clk) disable iff (rst)
       !(rd_valid_r[0][3] && rd_last_r[0][3] && rd_valid_r[1][3] && rd_last_r[1][3]));
-    a_ext_apart: assert property (@(posedge i_clk) disable iff (rst)
+    a_ext_apart :
+    assert property (@(posedge i_clk) disable iff (rst)
       !(rd_valid_r[0][2] && rd_ext_r[0][2] && rd_valid_r[1][2] && rd_ext_r[1][2]));
   end
+
+  // Slot and row indexes stay inside their tables
+  for (genvar s = 0; s < int'(NUM_ISSUE); s++) begin : g_index_checks
+    a_rd_index_range :
+    assert property (@(posedge i_clk) disable iff (rst)
+      rd_fire[s] |-> (32'(rd_slot[s]) < NUM_SLOTS) && (rd_row[s] < ROW_W'(MAX_ROWS)));
+  end
+  for (genvar n = 0; n < 2; n++) begin : g_lane_checks
+    a_ln_slot_range :
+    assert property (@(posedge i_clk) disable iff (rst) i_ln_valid[n] |-> (32'(i_ln_slot[n]) < NUM_SLOTS));
+  end
+  a_fin_slot_range :
+  assert property (@(posedge i_clk) disable iff (rst) fin_valid_r |-> (32'(fin_slot_r) < NUM_SLOTS));
+  a_ext_slot_range :
+  assert property (@(posedge i_clk) disable iff (rst) ext_valid_r |-> (32'(ext_slot_r) < NUM_SLOTS));
 `endif
 
 

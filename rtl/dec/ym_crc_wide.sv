@@ -28,7 +28,7 @@ module ym_crc_wide
   // Polynomials with their top term: CRC24A, CRC24B, CRC16
   localparam int unsigned CRC_W = 24;
   localparam int unsigned NUM_POLY = 3;
-  localparam logic [CRC_W:0] POLY [NUM_POLY] = '{25'h1864CFB, 25'h1800063, 25'h0011021};
+  localparam logic [CRC_W:0] POLY[NUM_POLY] = '{25'h1864CFB, 25'h1800063, 25'h0011021};
 
   function automatic logic [CRC_W:0] times_x(input logic [CRC_W:0] value, input logic [1:0] p);
     logic [CRC_W:0] shifted;
@@ -37,8 +37,7 @@ module ym_crc_wide
     return shifted;
   endfunction
 
-  function automatic logic [CRC_W:0] times_x_inverse(input logic [CRC_W:0] value,
-                                                     input logic [1:0] p);
+  function automatic logic [CRC_W:0] times_x_inverse(input logic [CRC_W:0] value, input logic [1:0] p);
     return value[0] ? ((value ^ POLY[p]) >> 1) : (value >> 1);
   endfunction
 
@@ -90,7 +89,7 @@ module ym_crc_wide
     return mask;
   endfunction
 
-  logic [PROD_W-1:0] reduce_masks [NUM_POLY][CRC_W];
+  logic [PROD_W-1:0] reduce_masks[NUM_POLY][CRC_W];
 
   for (genvar p = 0; p < int'(NUM_POLY); p++) begin : g_reduce
     for (genvar j = 0; j < int'(CRC_W); j++) begin : g_bit
@@ -101,8 +100,7 @@ module ym_crc_wide
 
   // Multiply two residues as a carry-less product and a constant reduction, so that the
   // Horner step is two balanced XOR trees rather than a 24-step chain
-  function automatic logic [PROD_W-1:0] clmul(input logic [CRC_W-1:0] a,
-                                             input logic [CRC_W-1:0] b);
+  function automatic logic [PROD_W-1:0] clmul(input logic [CRC_W-1:0] a, input logic [CRC_W-1:0] b);
     logic [PROD_W-1:0] prod;
     for (int k = 0; k < int'(PROD_W); k++) begin
       logic [CRC_W-1:0] terms;
@@ -155,7 +153,7 @@ module ym_crc_wide
       logic [CRC_W-1:0] step;
       step = '0;
       for (int n = 0; n < int'(NUM_LIFT); n++) begin
-        if (LIFT_ZC[n] == i_zc) step = powers[i_sel][n];
+        if (LIFT_ZC[n] == i_zc) step = (i_sel < 2'(NUM_POLY)) ? powers[i_sel][n] : '0;
       end
       step_r <= step;
       sel_r <= i_sel;
@@ -191,7 +189,7 @@ module ym_crc_wide
     end
     s2_last_r <= s1_last_r;
     for (int i = 0; i < int'(CRC_W); i++) begin
-      s2_term_r[i] <= ^(s1_data_r & masks[sel_r][i]);
+      s2_term_r[i] <= (sel_r < 2'(NUM_POLY)) ? ^(s1_data_r & masks[sel_r][i]) : 1'b0;
     end
   end
 
@@ -215,7 +213,7 @@ module ym_crc_wide
       if (i_start) begin
         acc_r <= '0;
       end else if (s2_valid_r) begin
-        acc = reduced[sel_r] ^ s2_term_r;
+        acc = ((sel_r < 2'(NUM_POLY)) ? reduced[sel_r] : '0) ^ s2_term_r;
         acc_r <= acc;
         if (s2_last_r) begin
           done_r <= 1'b1;
@@ -230,12 +228,14 @@ module ym_crc_wide
   assign o_busy = running_r || s1_valid_r || s2_valid_r;
 
 `ifndef SYNTHESIS
-  a_start_idle: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
-    i_start |-> !o_busy);
-  a_sel_legal: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
-    i_start |-> (i_sel < 2'd3));
-  a_reset_idle: assert property (@(posedge i_clk)
-    !i_rst_n || i_clr |=> !o_busy && !o_done);
+  a_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr) i_start |-> !o_busy);
+  a_sel_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr) i_start |-> (i_sel < 2'd3));
+  a_sel_held_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr) o_busy |-> (sel_r < 2'(NUM_POLY)));
+  a_reset_idle :
+  assert property (@(posedge i_clk) !i_rst_n || i_clr |=> !o_busy && !o_done);
 `endif
 
 endmodule

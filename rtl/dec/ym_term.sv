@@ -142,13 +142,16 @@ module ym_term
     for (int n = 0; n < 2; n++) begin
       logic [4:0] col;
       col = i_hd_col[n][4:0];
+      // Bound the cut index on its own, so no read below can pass the table
       if (i_hd_valid[n] && (i_hd_col[n] < COL_W'(HD_COLS))) begin
-        if ((count_r != '0) && (i_hd_tag[n] == head.tag) && (i_hd_iter[n] == head.iter + 1'b1) &&
-            !captured[col] && !decided_r[head.tag]) begin
-          snap_r[col] <= hd_r[col];
-          captured[col] = 1'b1;
+        if (col < 5'(HD_COLS)) begin
+          if ((count_r != '0) && (i_hd_tag[n] == head.tag) && (i_hd_iter[n] == head.iter + 1'b1) &&
+              !captured[col] && !decided_r[head.tag]) begin
+            snap_r[col] <= hd_r[col];
+            captured[col] = 1'b1;
+          end
+          hd_r[col] <= i_hd_data[n];
         end
-        hd_r[col] <= i_hd_data[n];
       end
     end
     if (iter_end) begin
@@ -187,7 +190,7 @@ module ym_term
     .i_kprime(i_blk_ctx[head.tag].kprime),
     .i_num_cols(i_blk_ctx[head.tag].bg2 ? 5'(BG2_INFO_COLS) : 5'(BG1_INFO_COLS)),
     .o_col_index(crc_col),
-    .i_col_data(snap_r[crc_col]),
+    .i_col_data((crc_col < 5'(HD_COLS)) ? snap_r[crc_col] : '0),
     .o_busy(crc_busy),
     .o_done(crc_done),
     .o_ok(crc_ok)
@@ -263,7 +266,7 @@ module ym_term
   assign o_dec_res.crc_ok = out_crc_ok_r;
   assign o_dec_res.iters = out_iters_r;
   assign o_dec_col_valid = (out_state_r == OUT_COLS) && !rst;
-  assign o_dec_col_data = snap_r[out_col_r];
+  assign o_dec_col_data = (out_col_r < 5'(HD_COLS)) ? snap_r[out_col_r] : '0;
   assign o_dec_col_index = out_col_r;
   assign o_dec_col_last = (out_col_r == out_num_cols - 1'b1);
 
@@ -287,28 +290,41 @@ module ym_term
 
 `ifndef SYNTHESIS
   // The snapshot is complete before the CRC needs it again
-  a_crc_free: assert property (@(posedge i_clk) disable iff (rst)
-    iter_end |-> !crc_busy && !crc_done);
+  a_crc_free :
+  assert property (@(posedge i_clk) disable iff (rst) iter_end |-> !crc_busy && !crc_done);
   // A new result never lands on one being handed off
-  a_out_free: assert property (@(posedge i_clk) disable iff (rst)
-    finish |-> (out_state_r == OUT_IDLE));
+  a_out_free :
+  assert property (@(posedge i_clk) disable iff (rst) finish |-> (out_state_r == OUT_IDLE));
   // The queue never overflows and layers complete only once
-  a_queue_room: assert property (@(posedge i_clk) disable iff (rst)
-    i_q_push |-> (count_r < (QUEUE_W + 1)'(QUEUE_DEPTH)));
-  a_done_once: assert property (@(posedge i_clk) disable iff (rst)
+  a_queue_room :
+  assert property (@(posedge i_clk) disable iff (rst) i_q_push |-> (count_r < (QUEUE_W + 1)'(QUEUE_DEPTH)));
+  a_done_once :
+  assert property (@(posedge i_clk) disable iff (rst)
     i_layer_done[0] && i_layer_done[1] |-> (i_layer_qidx[0] != i_layer_qidx[1]));
   // A block ends within its iteration bound
-  a_iter_bound: assert property (@(posedge i_clk) disable iff (rst)
+  a_iter_bound :
+  assert property (@(posedge i_clk) disable iff (rst)
     crc_done |-> (pend_iter_r <= ITER_CNT_W'(i_blk_ctx[pend_tag_r].max_iter) +
                                  ITER_CNT_W'(i_blk_ctx[pend_tag_r].pre_iter)));
-  a_max_ends: assert property (@(posedge i_clk) disable iff (rst)
-    crc_done && pend_max_r |-> finish);
+  a_max_ends :
+  assert property (@(posedge i_clk) disable iff (rst) crc_done && pend_max_r |-> finish);
   // Handshake stability
-  a_res_stable: assert property (@(posedge i_clk) disable iff (rst)
-    o_dec_res_valid && !i_dec_res_ready |=> o_dec_res_valid && $stable(o_dec_res));
-  a_col_stable: assert property (@(posedge i_clk) disable iff (rst)
-    o_dec_col_valid && !i_dec_col_ready |=> o_dec_col_valid && $stable(o_dec_col_data) &&
-                                            $stable(o_dec_col_index));
+  a_res_stable :
+  assert property (@(posedge i_clk) disable iff (rst)
+    o_dec_res_valid && !i_dec_res_ready |=> o_dec_res_valid && $stable(
+      o_dec_res
+  ));
+  // Snapshot reads stay inside the information columns
+  a_out_col_range :
+  assert property (@(posedge i_clk) disable iff (rst)
+    (out_state_r == OUT_COLS) |-> (out_col_r < 5'(HD_COLS)));
+  a_col_stable :
+  assert property (@(posedge i_clk) disable iff (rst)
+    o_dec_col_valid && !i_dec_col_ready |=> o_dec_col_valid && $stable(
+      o_dec_col_data
+  ) && $stable(
+      o_dec_col_index
+  ));
 `endif
 
 endmodule

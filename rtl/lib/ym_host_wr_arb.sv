@@ -143,6 +143,7 @@ module ym_host_wr_arb
   logic w_in_ready;
   logic [W_W-1:0] w_in;
   logic [W_W-1:0] w_out;
+  logic w_out_last;
 
   assign w_in_valid = order_valid && (order_head ? i_cmpl_wvalid : i_out_wvalid);
   assign w_in = order_head ? {i_cmpl_wdata, i_cmpl_wstrb, i_cmpl_wlast}
@@ -165,7 +166,10 @@ module ym_host_wr_arb
     .o_data(w_out)
   );
 
-  assign {o_m_axi_host_wdata, o_m_axi_host_wstrb, o_m_axi_host_wlast} = w_out;
+  assign {o_m_axi_host_wdata, o_m_axi_host_wstrb, w_out_last} = w_out;
+
+  // Qualify the last flag, whose skid register has no reset
+  assign o_m_axi_host_wlast = o_m_axi_host_wvalid && w_out_last;
 
   // Responses by ID
   logic b_to_cmpl;
@@ -178,24 +182,42 @@ module ym_host_wr_arb
   assign o_m_axi_host_bready = i_rst_n && (!i_m_axi_host_bvalid || (b_to_cmpl ? i_cmpl_bready : i_out_bready));
 
 `ifndef SYNTHESIS
-  a_aw_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_aw_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_m_axi_host_awvalid && !i_m_axi_host_awready |=>
-      o_m_axi_host_awvalid && $stable(o_m_axi_host_awaddr) && $stable(o_m_axi_host_awlen)
-      && $stable(o_m_axi_host_awid));
-  a_w_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_m_axi_host_awvalid && $stable(
+      o_m_axi_host_awaddr
+  ) && $stable(
+      o_m_axi_host_awlen
+  ) && $stable(
+      o_m_axi_host_awid
+  ));
+  a_w_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_m_axi_host_wvalid && !i_m_axi_host_wready |=>
-      o_m_axi_host_wvalid && $stable(o_m_axi_host_wdata) && $stable(o_m_axi_host_wlast));
-  a_one_grant: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(grant_out && grant_cmpl));
-  a_order_bound: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    order_count <= $bits(order_count)'(ORDER_DEPTH));
-  a_bid_known: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_m_axi_host_wvalid && $stable(
+      o_m_axi_host_wdata
+  ) && $stable(
+      o_m_axi_host_wlast
+  ));
+  a_one_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(grant_out && grant_cmpl));
+  a_order_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) order_count <= $bits(order_count)'(ORDER_DEPTH));
+  a_bid_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_m_axi_host_bvalid |-> (i_m_axi_host_bid == HOST_ID_OUT)
                             || (i_m_axi_host_bid == HOST_ID_CMPL));
-  a_req_out_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_out_awvalid && !o_out_awready |=> i_out_awvalid && $stable(i_out_awaddr));
-  a_req_cmpl_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_cmpl_awvalid && !o_cmpl_awready |=> i_cmpl_awvalid && $stable(i_cmpl_awaddr));
+  a_req_out_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_out_awvalid && !o_out_awready |=> i_out_awvalid && $stable(
+      i_out_awaddr
+  ));
+  a_req_cmpl_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_cmpl_awvalid && !o_cmpl_awready |=> i_cmpl_awvalid && $stable(
+      i_cmpl_awaddr
+  ));
 `endif
 
 endmodule

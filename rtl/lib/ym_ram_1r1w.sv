@@ -34,7 +34,7 @@ module ym_ram_1r1w #(
     assign o_rdata = rdata_r;
   end else begin : g_macro
     logic [PAD_WIDTH-1:0] wdata_pad;
-    logic [PAD_WIDTH-1:0] rdata_bank [ROW_TILES];
+    logic [PAD_WIDTH-1:0] rdata_bank [2**BANK_W];
     logic [BANK_W-1:0] rbank_r;
     logic [BANK_W-1:0] wbank;
     logic [BANK_W-1:0] rbank;
@@ -111,12 +111,19 @@ module ym_ram_1r1w #(
       end
     end
 
+    // Tie the unused banks of the power-of-two table to zero
+    for (genvar row = ROW_TILES; row < 2 ** BANK_W; row++) begin : g_pad
+      assign rdata_bank[row] = '0;
+    end
+
     assign o_rdata = rdata_bank[rbank_r][WIDTH-1:0];
   end
 
 `ifndef SYNTHESIS
-  a_waddr_range: assert property (@(posedge i_clk) i_we |-> (32'(i_waddr) < DEPTH));
-  a_raddr_range: assert property (@(posedge i_clk) i_re |-> (32'(i_raddr) < DEPTH));
+  a_waddr_range :
+  assert property (@(posedge i_clk) i_we |-> (32'(i_waddr) < DEPTH));
+  a_raddr_range :
+  assert property (@(posedge i_clk) i_re |-> (32'(i_raddr) < DEPTH));
 `endif
 
 endmodule

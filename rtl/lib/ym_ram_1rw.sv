@@ -33,7 +33,7 @@ module ym_ram_1rw #(
     assign o_rdata = rdata_r;
   end else begin : g_macro
     logic [PAD_WIDTH-1:0] wdata_pad;
-    logic [PAD_WIDTH-1:0] rdata_bank [ROW_TILES];
+    logic [PAD_WIDTH-1:0] rdata_bank [2**BANK_W];
     logic [BANK_W-1:0] bank;
     logic [BANK_W-1:0] bank_r;
     logic [MACRO_ADDR_W-1:0] addr_tile;
@@ -85,11 +85,17 @@ module ym_ram_1rw #(
       end
     end
 
+    // Tie the unused banks of the power-of-two table to zero
+    for (genvar row = ROW_TILES; row < 2 ** BANK_W; row++) begin : g_pad
+      assign rdata_bank[row] = '0;
+    end
+
     assign o_rdata = rdata_bank[bank_r][WIDTH-1:0];
   end
 
 `ifndef SYNTHESIS
-  a_addr_range: assert property (@(posedge i_clk) i_en |-> (32'(i_addr) < DEPTH));
+  a_addr_range :
+  assert property (@(posedge i_clk) i_en |-> (32'(i_addr) < DEPTH));
 `endif
 
 endmodule
