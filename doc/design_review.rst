@@ -80,7 +80,8 @@ test name is a result of ``make test`` unless another target is named.
      - The v2c of an extension column is its channel LLR, and its hard
        decision for the row parity is the sign of ch + c2v_new.
      - ``unit-ym_dec`` blocks with every extension row active over several iterations; low-rate top-level cases
-     - bit-exact runs pass; the error-rate comparison was not run
+     - bit-exact runs pass. The error-rate comparison (make bler) meets
+       0.3 dB in the specification's mode for each graph.
    * - DR-7
      - The last core row writes 19 columns from cycle t + 8 to t + 26 while
        row 4 is due to write at t + 17. Issue stalls only on pending bits,

@@ -2,7 +2,7 @@
 
 BUILD ?= build
 PYTHON ?= python3
-JOBS ?= $(shell nproc)
+BLER_JOBS ?= 3
 BLER_ARGS ?=
 
 .PHONY: bler
@@ -10,5 +10,5 @@ BLER_ARGS ?=
 # Run outside continuous integration; a missed target fails the run
 bler:
 	@mkdir -p $(BUILD)/bler
-	$(PYTHON) dv/bler/bler.py --jobs $(JOBS) $(BLER_ARGS) 2>&1 | tee $(BUILD)/bler/bler.log; \
+	$(PYTHON) dv/bler/bler.py --jobs $(BLER_JOBS) $(BLER_ARGS) 2>&1 | tee $(BUILD)/bler/bler.log; \
 	  exit $${PIPESTATUS[0]}

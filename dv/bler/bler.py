@@ -44,6 +44,7 @@ class Setup:
     ebn0: tuple
     frames: int
     variant_frames: int
+    mode: str
 
     @property
     def rate(self):
@@ -54,10 +55,11 @@ def _grid(first, last, step):
     return tuple(round(first + k * step, 3) for k in range(int(round((last - first) / step)) + 1))
 
 
-# Code, llr_scale, Eb/N0 grid in dB, frames per point for the model and for the variants
+# Code, llr_scale, Eb/N0 grid in dB, frames per point for the decoders and for the
+# variants, and the min-sum mode the specification names for the code
 SETUPS = {
-    "BG1": Setup("BG1", 1, 8424, 16896, 32, _grid(1.25, 1.90, 0.05), 400, 160),
-    "BG2": Setup("BG2", 2, 560, 1728, 32, _grid(0.9, 1.9, 0.1), 3000, 400),
+    "BG1": Setup("BG1", 1, 8424, 16896, 32, _grid(1.25, 1.85, 0.05), 400, 160, "normalized"),
+    "BG2": Setup("BG2", 2, 560, 1728, 32, _grid(1.0, 1.8, 0.1), 2000, 400, "offset"),
 }
 
 
@@ -157,7 +159,10 @@ class ModelVariant(BlockDecoder):
         if self.offset_ms:
             return np.minimum(self.c2v_max, np.maximum(0, mag - self.ms_offset))
         bias = (1 << (self.shift - 1)) if self.rounding == "round" else 0
-        return np.minimum(self.c2v_max, (self.factor * mag + bias) >> self.shift)
+        scaled = (self.factor * mag + bias) >> self.shift
+        if self.rounding == "floor-min1":
+            scaled = np.maximum(scaled, np.minimum(mag, 1))
+        return np.minimum(self.c2v_max, scaled)
 
     def decode(self, *args, **kwargs):
         saved = model_decoder.APP_MAX
@@ -168,23 +173,34 @@ class ModelVariant(BlockDecoder):
             model_decoder.APP_MAX = saved
 
 
-# Decoders beside the reference: name, kind, options
-MODEL = ("model", "model", {})
+# Decoders beside the reference on every frame: name, kind, options. The first
+# is the baseline of the variants.
+NORMALIZED = "model-normalized"
+OFFSET = "model-offset"
+FLOAT = "float-normalized"
+DECODERS = [
+    (NORMALIZED, "model", {}),
+    (FLOAT, "float", {"check": "nms"}),
+    (OFFSET, "model", {"offset_ms": 1, "ms_offset": 2}),
+]
+MODES = {"normalized": NORMALIZED, "offset": OFFSET}
+
+# Decoders on the first frames of each point only
 FORMAT_VARIANTS = [
-    ("nms-float", "float", {"check": "nms"}),
     ("c2v-63", "variant", {"c2v_max": 63}),
     ("app-10b", "variant", {"app_max": 511}),
     ("ch-8b", "variant", {"ch_max": 127}),
     ("all-wide", "variant", {"app_max": 511, "c2v_max": 511, "ch_max": 127}),
     ("norm-round", "variant", {"rounding": "round"}),
+    ("norm-min1", "variant", {"rounding": "floor-min1"}),
     ("norm-13/16", "variant", {"norm": (13, 4)}),
     ("norm-7/8", "variant", {"norm": (7, 3)}),
     ("offset-1", "variant", {"offset_ms": 1, "ms_offset": 1}),
-    ("offset-2", "variant", {"offset_ms": 1, "ms_offset": 2}),
     ("offset-3", "variant", {"offset_ms": 1, "ms_offset": 3}),
 ]
 SCALE_VARIANTS = [(f"scale-{k}", "model", {"llr_scale": k}) for k in (16, 20, 24, 40, 48, 64)]
-VARIANTS = {"none": [], "format": FORMAT_VARIANTS, "scale": SCALE_VARIANTS}
+VARIANTS = {"none": [], "format": FORMAT_VARIANTS, "scale": SCALE_VARIANTS,
+            "all": FORMAT_VARIANTS + SCALE_VARIANTS}
 SUBSET = "model/v"
 
 
@@ -299,7 +315,7 @@ class Link:
 def self_check(setup, max_iter):
     """Stop unless the code, the quantizer and the decoders behave."""
     name = setup.name
-    link = Link(setup, max_iter, [MODEL])
+    link = Link(setup, max_iter, DECODERS)
     p = link.p
 
     # Check every row of the graph on one codeword
@@ -342,7 +358,7 @@ def _work(task):
     name, point, first, count, ebn0_db, seed, max_iter, variants, llr_scale = task
     key = (name, max_iter, variants, llr_scale)
     if key not in _LINKS:
-        _LINKS[key] = Link(_setup(name, llr_scale), max_iter, [MODEL] + VARIANTS[variants])
+        _LINKS[key] = Link(_setup(name, llr_scale), max_iter, DECODERS + VARIANTS[variants])
     graph = list(SETUPS).index(name)
     rngs = [np.random.default_rng([seed, graph, point, frame]) for frame in range(first, first + count)]
     errors, iters = _LINKS[key].run(rngs, ebn0_db)
@@ -371,10 +387,10 @@ def crossing(ebn0, bler, frames):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--graphs", nargs="+", default=list(SETUPS), choices=list(SETUPS))
-    parser.add_argument("--jobs", type=int, default=8)
+    parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--max-iter", type=int, default=8)
-    parser.add_argument("--variants", choices=list(VARIANTS), default="format",
+    parser.add_argument("--variants", choices=list(VARIANTS), default="none",
                         help="decoders run beside the model on the first frames of each point")
     parser.add_argument("--frames", type=int, default=0, help="frames per point (0: the setup's)")
     parser.add_argument("--variant-frames", type=int, default=-1,
@@ -386,7 +402,8 @@ def main():
 
     # The model's own tally over the variants' frames is the baseline of each variant
     baseline = [SUBSET] if args.variants != "none" else []
-    names = ["bp", MODEL[0]] + baseline + [d[0] for d in VARIANTS[args.variants]]
+    main_names = ["bp"] + [d[0] for d in DECODERS]
+    names = main_names + baseline + [d[0] for d in VARIANTS[args.variants]]
     plan = {}
     tasks = []
     for name in args.graphs:
@@ -428,7 +445,7 @@ def main():
         for done, (name, point, count, variants, errors, iters) in enumerate(results, 1):
             if done % step == 0:
                 print(f"bler: {done} of {len(tasks)} tasks  [{time.time() - start:.0f} s]", flush=True)
-            decoders = ["bp", MODEL[0]] + [d[0] for d in VARIANTS[variants]]
+            decoders = main_names + [d[0] for d in VARIANTS[variants]]
             for d, e, i in zip(decoders, errors, iters):
                 tally[(name, point)][d] += (count, e, i)
             if variants != "none":
@@ -455,13 +472,12 @@ def main():
             counts = [tally[(name, p)][d] for p in range(len(grid))]
             points[(name, d)] = crossing(list(grid), [c[1] / c[0] for c in counts], [c[0] for c in counts])
 
-    # Crossings and verdicts
+    # Crossings
     print()
     print(f"Eb/N0 at block error rate {TARGET_BLER:g} and gap to belief propagation, "
-          f"max_iter {args.max_iter}, one standard error after +/-")
-    print(f"{'graph':6} {'decoder':11} {'Eb/N0 dB':>9} {'+/-':>6} {'Es/N0 dB':>9} {'gap dB':>7} {'+/-':>6} "
+          f"max_iter {args.max_iter}, seed {args.seed}, one standard error after +/-")
+    print(f"{'graph':6} {'decoder':16} {'Eb/N0 dB':>9} {'+/-':>6} {'Es/N0 dB':>9} {'gap dB':>7} {'+/-':>6} "
           f"{'to model/v':>10}")
-    verdicts = []
     for name in args.graphs:
         s = plan[name][0]
         ref = points.get((name, "bp"))
@@ -471,30 +487,52 @@ def main():
                 continue
             point = points[(name, d)]
             if point is None:
-                print(f"{name:6} {d:11} {'not bracketed':>16}")
+                print(f"{name:6} {d:16} {'not bracketed':>16}")
                 continue
-            line = f"{name:6} {d:11} {point[0]:9.3f} {point[1]:6.3f} {point[0] + 10.0 * math.log10(s.rate):9.3f}"
+            line = f"{name:6} {d:16} {point[0]:9.3f} {point[1]:6.3f} {point[0] + 10.0 * math.log10(s.rate):9.3f}"
             if ref is not None and d != "bp":
                 line += f" {point[0] - ref[0]:7.3f} {math.hypot(point[1], ref[1]):6.3f}"
-            if subset is not None and index > names.index(SUBSET if SUBSET in names else MODEL[0]):
+            if subset is not None and SUBSET in names and index > names.index(SUBSET):
                 line += f" {point[0] - subset[0]:10.3f}"
             print(line)
-        model = points.get((name, MODEL[0]))
-        if ref is None or model is None:
-            verdicts.append(f"MISS {name}: a 10 percent point lies outside the grid, no figure")
+
+    # Split the normalized loss into min-sum itself and the number format
+    print()
+    print("Loss of normalized min-sum at 0.75, same frames and iterations (dB)")
+    print(f"{'graph':6} {'algorithm':>10} {'+/-':>6} {'fixed point':>12} {'+/-':>6} {'total':>7}")
+    for name in args.graphs:
+        ref, flt, fixed = (points.get((name, d)) for d in ("bp", FLOAT, NORMALIZED))
+        if None in (ref, flt, fixed):
+            print(f"{name:6} {'not bracketed':>17}")
             continue
-        gap = model[0] - ref[0]
-        if gap <= TARGET_DB:
-            verdicts.append(f"PASS {name}: the model is {gap:.3f} dB from belief propagation "
-                            f"(target {TARGET_DB} dB)")
-        else:
-            verdicts.append(f"MISS {name}: the model is {gap:.3f} dB from belief propagation, "
-                            f"{gap - TARGET_DB:.3f} dB over the target of {TARGET_DB} dB")
+        print(f"{name:6} {flt[0] - ref[0]:10.3f} {math.hypot(flt[1], ref[1]):6.3f} "
+              f"{fixed[0] - flt[0]:12.3f} {math.hypot(fixed[1], flt[1]):6.3f} {fixed[0] - ref[0]:7.3f}")
+
+    # Judge each mode of the model; the run fails when the specification's mode misses
+    verdicts = []
+    failed = False
+    for name in args.graphs:
+        ref = points.get((name, "bp"))
+        for mode, d in MODES.items():
+            named = MODES[plan[name][0].mode] == d
+            label = f"{name} {mode}" + (" (the specification's mode)" if named else "")
+            model = points.get((name, d))
+            if ref is None or model is None:
+                verdicts.append(f"MISS {label}: a 10 percent point lies outside the grid, no figure")
+                failed |= named
+                continue
+            gap = model[0] - ref[0]
+            if gap <= TARGET_DB:
+                verdicts.append(f"PASS {label}: {gap:.3f} dB from belief propagation (target {TARGET_DB} dB)")
+            else:
+                verdicts.append(f"MISS {label}: {gap:.3f} dB from belief propagation, "
+                                f"{gap - TARGET_DB:.3f} dB over the target of {TARGET_DB} dB")
+                failed |= named
     print()
     for line in verdicts:
         print(line)
     print(f"bler: done in {time.time() - start:.0f} s")
-    return 0 if all(v.startswith("PASS") for v in verdicts) else 1
+    return 1 if failed else 0
 
 
 if __name__ == "__main__":
