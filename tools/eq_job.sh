@@ -1,16 +1,32 @@
 #!/usr/bin/env bash
 # Job file of eqcheck: routed netlist against the RTL reference
-# Usage: eq_job.sh TOP "LIBS" BUDGET_S
+# Usage: eq_job.sh TOP "LIBS" BUDGET_S FINDINGS THREADS
 set -euo pipefail
 top=$1
 libs=$2
 budget=$3
+findings=$4
+threads=$5
 
 list=""
 for lib in $libs; do
   list="$list${list:+, }'$lib'"
 done
 
+# Let an unknown value of the reference match anything only where the
+# reference has one: out-of-range reads and undriven bits are x in
+# simulation and any value in synthesis
+if [ ! -f "$findings" ]; then
+  echo "eq_job.sh: no findings file $findings" >&2
+  exit 1
+fi
+golden_x=free
+if grep -qE '^(x|undriven|full_case|parallel_case) ' "$findings"; then
+  golden_x=dont_care
+fi
+
+# Compare both designs from the synchronous reset, which sets every control
+# register; data registers may power up anyhow
 cat <<JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
@@ -19,10 +35,13 @@ verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: [$list]
 mode: replace
-golden_x: free
+golden_x: $golden_x
 coarse_cells: true
 clock: ['i_clk']
+reset: {i_rst_n: 0}
+reset_cycles: 2
 hints: ['in/stages']
+threads: $threads
 budget_wall_s: $budget
 report_json: 'report.json'
 JOB

@@ -1,29 +1,28 @@
 #!/usr/bin/env bash
 # Results of synthesis and layout runs
-# Usage: syn_summary.sh synth DIR TOP | pnr DIR TOP | total RESETX_DIR DIRS..
+# Usage: syn_summary.sh synth DIR TOP | synth-total DIRS.. | pnr DIR TOP | total RESETX_DIR DIRS..
 set -uo pipefail
 mode=$1
 shift
 
-# Print cells, area and estimated slack of one synthesis
+# Print cells, area and slack of one synthesis; fail on a missing or unparsed figure
 synth_figures() {
   local dir=$1
-  local line
-  line=$(grep -h "\[FLOW-040\]" "$dir/synth.log" | tail -n 1)
-  if [ -z "$line" ]; then
-    echo "synth no result"
-    return 1
-  fi
-  local cells registers area slack runtime
+  local line cells registers area est_slack wns runtime
+  line=$(grep -h "\[FLOW-040\]" "$dir/synth.log" 2>/dev/null | tail -n 1)
   cells=$(sed -nE 's/.*\] ([0-9]+) cells.*/\1/p' <<< "$line")
   registers=$(sed -nE 's/.*, ([0-9]+) of them registers.*/\1/p' <<< "$line")
-  area=$(sed -nE 's/.*area ([0-9.]+);.*/\1/p' <<< "$line")
-  slack=$(sed -nE 's/.*met with ([0-9-]+) ps to spare.*/\1/p' <<< "$line")
-  [ -n "$slack" ] || slack=missed
-  runtime=$(sed -nE 's/^synth: ([0-9.]+) s.*/\1/p' "$dir/synth.log")
-  printf 'cells %s registers %s area_um2 %s est_slack_ps %s sta_wns_ps %s runtime_s %s\n' \
-    "$cells" "$registers" "$area" "$slack" "$(awk '{print $3}' "$dir/wns.rpt" 2>/dev/null)" "$runtime"
-  grep -q "met with" <<< "$line"
+  est_slack=$(sed -nE 's/.*met with ([0-9-]+) ps to spare.*/\1/p; s/.*missed by ([0-9.]+) ps.*/-\1/p' <<< "$line")
+  area=$(awk '$1 == "area" && NF == 2 {print $2}' "$dir/area.rpt" 2>/dev/null)
+  wns=$(awk '$1 == "worst" && $2 == "slack" && NF == 3 {print $3}' "$dir/wns.rpt" 2>/dev/null)
+  runtime=$(sed -nE 's/^synth: ([0-9.]+) s.*/\1/p' "$dir/synth.log" 2>/dev/null)
+  printf 'cells %s registers %s area_um2 %s wns_ps %s est_slack_ps %s runtime_s %s\n' \
+    "${cells:-none}" "${registers:-none}" "${area:-none}" "${wns:-none}" "${est_slack:-none}" "${runtime:-none}"
+  local value
+  for value in "$cells" "$registers" "$area" "$wns" "$est_slack" "$runtime"; do
+    [[ $value =~ ^-?[0-9]+(\.[0-9]+)?$ ]] || return 1
+  done
+  awk -v w="$wns" -v e="$est_slack" 'BEGIN {exit !(w >= 0 && e >= 0)}'
 }
 
 case $mode in
@@ -69,6 +68,15 @@ case $mode in
     runtime=$(sed -nE 's/^layout: ([0-9.]+) s.*/\1/p' "$dir/layout.log" 2>/dev/null)
     eq_runtime=$(sed -nE 's/^eqcheck: ([0-9.]+) s.*/\1/p' "$dir/eq/eqcheck.log" 2>/dev/null)
     echo "pnr $verdict $top$notes layout_s:${runtime:-none} eqcheck_s:${eq_runtime:-none}"
+    ;;
+
+  synth-total)
+    fail=0
+    for dir in "$@"; do
+      cat "$dir/synth.result" 2>/dev/null || echo "synth FAIL $(basename "$dir") no result"
+      grep -q "^synth pass" "$dir/synth.result" 2>/dev/null || fail=1
+    done
+    exit $fail
     ;;
 
   total)

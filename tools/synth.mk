@@ -7,17 +7,35 @@ SYN_SDC ?= syn/ym_top.sdc
 SYN_CONFIG ?= syn/config.mk
 SYN_THREADS ?= $(shell nproc)
 
-# Full-size synthesis
-SYN_TOP ?= ym_top
+# Full-size synthesis of each unit in turn, because ym_top at Z_MAX 384 does not fit
+# the memory of a shared build machine; SYN_TOPS=ym_top synthesizes the whole top
+SYN_UNITS := ym_sched ym_shift ym_cnu ym_app ym_term ym_crc_wide \
+  ym_front ym_ingress ym_rrec ym_harq ym_chbuf ym_out
+SYN_TOPS ?= $(SYN_UNITS)
 SYN_Z_MAX ?= 384
 SYN_PARAMS ?=
 
-# Layout at the reduced size, whole or one block at a time
-PNR_BLOCKS ?= ym_top
+# Build parameters of each unit as its parent sets them in the default build
+SYN_UNIT_PARAMS_ym_sched := DUAL_ISSUE=1
+SYN_UNIT_PARAMS_ym_app := Z_MAX=$(SYN_Z_MAX) NUM_SLOTS=4 DUAL_ISSUE=1
+SYN_UNIT_PARAMS_ym_cnu := Z_MAX=$(SYN_Z_MAX) NUM_SLOTS=4 DUAL_ISSUE=1
+syn_params = $(if $(filter undefined,$(origin SYN_UNIT_PARAMS_$(1))),Z_MAX=$(SYN_Z_MAX),$(SYN_UNIT_PARAMS_$(1))) $(SYN_PARAMS)
+
+# Layout at the reduced size one unit at a time, the decoder's units apart and
+# the host write arbiter as the top level's own logic
+PNR_BLOCKS ?= ym_front ym_ingress ym_rrec ym_harq ym_chbuf ym_sched ym_app ym_cnu ym_term ym_out \
+  ym_host_wr_arb
 PNR_Z_MAX ?= 96
 PNR_PARAMS ?=
-PNR_TIMEOUT ?= 3600
-EQ_TIMEOUT ?= 1800
+
+# Build parameters of each layout block as its parent sets them in the default build
+PNR_BLOCK_PARAMS_ym_sched = DUAL_ISSUE=1
+PNR_BLOCK_PARAMS_ym_app = Z_MAX=$(PNR_Z_MAX) NUM_SLOTS=4 DUAL_ISSUE=1
+PNR_BLOCK_PARAMS_ym_cnu = Z_MAX=$(PNR_Z_MAX) NUM_SLOTS=4 DUAL_ISSUE=1
+PNR_BLOCK_PARAMS_ym_host_wr_arb =
+pnr_params = $(if $(filter undefined,$(origin PNR_BLOCK_PARAMS_$(1))),Z_MAX=$(PNR_Z_MAX),$(PNR_BLOCK_PARAMS_$(1))) $(PNR_PARAMS)
+PNR_TIMEOUT ?= 7200
+EQ_TIMEOUT ?= 3600
 RESETX_CYCLES ?= 16
 SYN_MAKE = $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST))
 
@@ -25,7 +43,8 @@ GATESYN ?= gatesyn
 LAYPNR ?= $(shell command -v laypnr)
 EQCHECK ?= eqcheck
 POPPY ?= poppy
-FLOW_HOME ?= /opt/orfs/flow
+# The environment of OpenROAD-flow-scripts names its flow folder
+FLOW_HOME ?=
 ASAP7_DIR := $(FLOW_HOME)/platforms/asap7
 ASAP7_LIB := $(ASAP7_DIR)/lib/NLDM
 
@@ -49,19 +68,33 @@ SYN_THREADS=$(SYN_THREADS) SYN_OUT=$(3) \
 status=$$?; grep -E "FLOW-04[06]|ERROR|synth: [0-9]" $(3)/synth.log; exit $$status
 endef
 
-.PHONY: synth pnr resetx
+.PHONY: synth pnr resetx gls
 
-synth:
-	@echo "synth: $(SYN_TOP) at Z_MAX $(SYN_Z_MAX)"
-	@$(call syn_run,$(SYN_TOP),Z_MAX=$(SYN_Z_MAX) $(SYN_PARAMS),$(SYN_BUILD)/synth/$(SYN_TOP)_z$(SYN_Z_MAX))
-	@tools/syn_summary.sh synth $(SYN_BUILD)/synth/$(SYN_TOP)_z$(SYN_Z_MAX) $(SYN_TOP)
+# Synthesize each module of SYN_TOPS in turn, then list the figures of all
+SYN_DIRS = $(foreach t,$(SYN_TOPS),$(SYN_BUILD)/synth/$(t)_z$(SYN_Z_MAX))
+
+synth: $(addsuffix /synth.result,$(SYN_DIRS))
+	@tools/syn_summary.sh synth-total $(SYN_DIRS)
+
+$(SYN_BUILD)/synth/%/synth.result: FORCE
+	@$(SYN_MAKE) synth-block SYN_TOP=$(patsubst %_z$(SYN_Z_MAX),%,$*) SYN_DIR=$(SYN_BUILD)/synth/$*
+
+.PHONY: synth-block
+synth-block:
+	@echo "synth: $(SYN_TOP) at Z_MAX $(SYN_Z_MAX) with $(strip $(call syn_params,$(SYN_TOP)))"
+	@rm -f $(SYN_DIR)/synth.result $(SYN_DIR)/wns.rpt $(SYN_DIR)/area.rpt $(SYN_DIR)/cells.rpt
+	-@$(call syn_run,$(SYN_TOP),$(call syn_params,$(SYN_TOP)),$(SYN_DIR))
+	@tools/syn_summary.sh synth $(SYN_DIR) $(SYN_TOP) > $(SYN_DIR)/synth.result; cat $(SYN_DIR)/synth.result
 
 # Layout of each block: synthesis, the stock flow under laypnr, sign-off checks
 PNR_DIRS := $(foreach b,$(PNR_BLOCKS),$(SYN_BUILD)/pnr/$(b)_z$(PNR_Z_MAX))
 
 pnr: $(addsuffix /pnr.result,$(PNR_DIRS))
 	-@$(SYN_MAKE) resetx
-	@tools/syn_summary.sh total $(RESETX_DIR) $(PNR_DIRS)
+	-@$(SYN_MAKE) gls
+	@tools/syn_summary.sh total $(RESETX_DIR) $(PNR_DIRS); status=$$?; \
+	  if [ -f $(GLS_DIR)/gls.status ]; then echo "gls pass ym_top $(GLS_CASE)"; \
+	  else echo "gls FAIL ym_top $(GLS_CASE)"; status=1; fi; exit $$status
 
 $(SYN_BUILD)/pnr/%/pnr.result: FORCE
 	@$(SYN_MAKE) pnr-block PNR_TOP=$(patsubst %_z$(PNR_Z_MAX),%,$*) PNR_DIR=$(SYN_BUILD)/pnr/$*
@@ -69,10 +102,13 @@ $(SYN_BUILD)/pnr/%/pnr.result: FORCE
 .PHONY: pnr-block pnr-synth pnr-layout pnr-signoff pnr-eqcheck
 PNR_WORK = $(abspath $(PNR_DIR))/flow
 PNR_RESULTS = $(PNR_WORK)/results/asap7/$(PNR_TOP)/base
-ORFS_MAKE = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+# Align the port clock with the tree from the floorplan on, through the flow's step hooks
+PNR_CLOCK_HOOK = $(abspath tools/pnr_clocks.tcl)
+ORFS_MAKE = env PRE_FLOORPLAN_TCL=$(PNR_CLOCK_HOOK) PRE_CTS_TCL=$(PNR_CLOCK_HOOK) PRE_DETAIL_ROUTE_TCL=$(PNR_CLOCK_HOOK) \
+  $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath $(SYN_CONFIG)) WORK_HOME=$(PNR_WORK) DESIGN_NAME=$(PNR_TOP) \
   SYN_NETLIST=$(abspath $(PNR_DIR))/synth/$(PNR_TOP).v OPENROAD_EXE=$(LAYPNR) \
-  NUM_CORES=$(SYN_THREADS) PNR_ALIGN_VIRTUAL_CLOCKS=1 -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
+  NUM_CORES=$(SYN_THREADS) -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
 
 pnr-block:
 	@echo "pnr: $(PNR_TOP) at Z_MAX $(PNR_Z_MAX)"
@@ -84,7 +120,7 @@ pnr-block:
 	@tools/syn_summary.sh pnr $(PNR_DIR) $(PNR_TOP) > $(PNR_DIR)/pnr.result; cat $(PNR_DIR)/pnr.result
 
 pnr-synth:
-	@$(call syn_run,$(PNR_TOP),Z_MAX=$(PNR_Z_MAX) $(PNR_PARAMS),$(PNR_DIR)/synth)
+	@$(call syn_run,$(PNR_TOP),$(call pnr_params,$(PNR_TOP)),$(PNR_DIR)/synth)
 
 # Start the stock flow from the netlist; -o keeps it from resynthesizing
 pnr-layout:
@@ -96,7 +132,8 @@ pnr-layout:
 	  status=$$?; tail -n 3 $(PNR_DIR)/layout.log; exit $$status
 
 pnr-signoff:
-	@$(ORFS_MAKE) run RUN_SCRIPT=$(abspath syn/signoff.tcl) RUN_LOG_NAME_STEM=signoff > $(PNR_DIR)/signoff.log 2>&1; \
+	@SIGNOFF_CLOCK_TCL=$(abspath tools/signoff_clocks.tcl) $(ORFS_MAKE) run RUN_SCRIPT=$(abspath syn/signoff.tcl) \
+	  RUN_LOG_NAME_STEM=signoff > $(PNR_DIR)/signoff.log 2>&1; \
 	  status=$$?; grep "^signoff" $(PNR_DIR)/signoff.log; exit $$status
 
 # Prove the routed netlist equal to its RTL; eqcheck wants its inputs one folder below
@@ -105,24 +142,61 @@ pnr-eqcheck:
 	@cp $(PNR_DIR)/synth/ref.v $(PNR_DIR)/synth/ref.v.boxes $(PNR_DIR)/eq/in/
 	@cp -r $(PNR_DIR)/synth/stages $(PNR_DIR)/eq/in/stages
 	@cp $(PNR_RESULTS)/6_final.v $(PNR_DIR)/eq/in/routed.v
-	@tools/eq_job.sh $(PNR_TOP) "$(SYN_LIBS)" $(EQ_TIMEOUT) > $(PNR_DIR)/eq/job.yaml
+	@tools/eq_job.sh $(PNR_TOP) "$(SYN_LIBS)" $(EQ_TIMEOUT) $(PNR_DIR)/synth/ref.findings $(SYN_THREADS) \
+	  > $(PNR_DIR)/eq/job.yaml
 	@echo "eqcheck: $(PNR_TOP) routed netlist against RTL"
 	@cd $(PNR_DIR)/eq && /usr/bin/time -f "eqcheck: %e s, %M kB" $(EQCHECK) --config job.yaml > eqcheck.log 2>&1; \
 	  status=$$?; tail -n 4 eqcheck.log; exit $$status
 
-# Run the top's synthesized netlist from X through reset in the simulator
+# Synthesize the top at the layout size for the netlist tests, again whenever a source changes
 RESETX_DIR = $(SYN_BUILD)/pnr/ym_top_z$(PNR_Z_MAX)
+TOP_NETLIST = $(RESETX_DIR)/synth/ym_top.v
+NETLIST_SOURCES := $(shell grep -v '^\s*\(#\|//\|$$\)' $(SYN_FILELIST)) $(SYN_SDC) tools/synth.tcl
 
-resetx:
+$(TOP_NETLIST): $(NETLIST_SOURCES)
+	@rm -f $(RESETX_DIR)/synth.status
+	@$(SYN_MAKE) pnr-synth PNR_TOP=ym_top PNR_DIR=$(RESETX_DIR) && echo pass > $(RESETX_DIR)/synth.status \
+	  || { rm -f $@; exit 1; }
+
+# List the cell models, macro models, packages and netlist that a netlist test compiles:
+# $(call netlist_files,NETLIST)
+define netlist_files
+printf '%s\n' $(abspath $(CELL_MODELS)); sed 's#^#$(CURDIR)/#' $(SYN_MODELS_F); \
+grep '_pkg\.sv$$' $(SYN_FILELIST) | sed 's#^#$(CURDIR)/#'; echo $(abspath $(1))
+endef
+
+# Run the top's netlist from X through reset in the simulator
+resetx: $(TOP_NETLIST)
 	@rm -f $(RESETX_DIR)/resetx.status
-	@$(if $(filter ym_top,$(PNR_BLOCKS)),[ -f $(RESETX_DIR)/synth.status ] ||) { $(SYN_MAKE) pnr-synth PNR_TOP=ym_top PNR_DIR=$(RESETX_DIR) \
-	  && echo pass > $(RESETX_DIR)/synth.status; }
 	@mkdir -p $(RESETX_DIR)/resetx
 	@echo "resetx: ym_top netlist from X, $(RESETX_CYCLES) reset cycles"
-	@( printf '%s\n' $(abspath $(CELL_MODELS)); sed 's#^#$(CURDIR)/#' $(SYN_MODELS_F); \
-	   echo $(CURDIR)/rtl/ym_pkg.sv; echo $(abspath $(RESETX_DIR))/synth/ym_top.v; \
-	   echo $(CURDIR)/syn/ym_top_resetx_tb.sv ) > $(RESETX_DIR)/resetx/files.f
+	@( $(call netlist_files,$(TOP_NETLIST)); echo $(CURDIR)/syn/ym_top_resetx_tb.sv ) > $(RESETX_DIR)/resetx/files.f
 	@$(POPPY) sim -f $(RESETX_DIR)/resetx/files.f --top ym_top_resetx_tb --seed 1 -nospecify \
 	  +cycles=$(RESETX_CYCLES) > $(RESETX_DIR)/resetx/sim.log 2>&1; status=$$?; \
 	  tail -n 3 $(RESETX_DIR)/resetx/sim.log; [ $$status -eq 0 ] && grep -q "^PASS" $(RESETX_DIR)/resetx/sim.log \
 	  && echo pass > $(RESETX_DIR)/resetx.status
+
+# Run one top-level case on the top's netlist, from a random state of every
+# register as make test starts the RTL, or from X with GLS_START=x. The
+# testbench's build parameters are declared on a copy of the netlist, and its
+# cover points, which probe inside the units, are left out.
+GLS_CASE ?= smoke_bg1
+GLS_START ?= random
+GLS_DIR = $(RESETX_DIR)/gls/$(GLS_CASE)_$(GLS_START)
+GLS_TIMEOUT ?= 2400
+gls_start = $(if $(filter random,$(GLS_START)),$(call sim_random_state,ym_top))
+GLS_PARAMETERS = parameter int unsigned Z_MAX = $(PNR_Z_MAX), parameter bit DUAL_ISSUE = 1, parameter bit HARQ_COMPAND = 1
+
+gls: $(TOP_NETLIST)
+	@rm -f $(GLS_DIR)/gls.status
+	@mkdir -p $(GLS_DIR)
+	@echo "gls: ym_top netlist, case $(GLS_CASE), $(GLS_START) start state"
+	@$(PYTHON) dv/model/gen_case.py dv/tests/cases/$(GLS_CASE).yaml $(GLS_DIR) > $(GLS_DIR)/gen.log 2>&1 \
+	  || { tail -n 3 $(GLS_DIR)/gen.log; exit 1; }
+	@sed 's/^module ym_top(/module ym_top #($(GLS_PARAMETERS)) (/' $(TOP_NETLIST) > $(GLS_DIR)/ym_top.v
+	@( $(call netlist_files,$(GLS_DIR)/ym_top.v); grep -v '^-f\|ym_tb_cover\.sv$$' dv/tb/files.f | sed 's#^#$(CURDIR)/#'; \
+	   echo $(CURDIR)/syn/ym_tb_cover_empty.sv ) > $(GLS_DIR)/files.f
+	@timeout $(GLS_TIMEOUT) $(POPPY) sim --timescale 1ns/1ps -f $(GLS_DIR)/files.f --top ym_tb --seed 1 -nospecify \
+	  $(gls_start) -G Z_MAX=$(PNR_Z_MAX) +case_dir=$(GLS_DIR) $$(cat $(GLS_DIR)/sim_args 2>/dev/null) > $(GLS_DIR)/sim.log 2>&1; \
+	  status=$$?; tail -n 3 $(GLS_DIR)/sim.log; [ $$status -eq 0 ] && grep -q "PASS $(GLS_CASE)" $(GLS_DIR)/sim.log \
+	  && echo pass > $(GLS_DIR)/gls.status
