@@ -25,12 +25,16 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Floorplan and placement
-export CORE_UTILIZATION ?= 45
+# Floorplan and placement, with a block's own utilization, density or macro
+# halo where it needs one. The host write arbiter has almost 2,000 pins and
+# little logic, so its die is sized by the pin perimeter.
+CORE_UTILIZATION_ym_host_wr_arb = 5
+
+export CORE_UTILIZATION ?= $(or $(CORE_UTILIZATION_$(DESIGN_NAME)),45)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
-export PLACE_DENSITY ?= 0.60
-export MACRO_PLACE_HALO = 2 2
+export PLACE_DENSITY ?= $(or $(PLACE_DENSITY_$(DESIGN_NAME)),0.60)
+export MACRO_PLACE_HALO = $(or $(MACRO_PLACE_HALO_$(DESIGN_NAME)),2 2)
 
 # Spread the pins of the wide buses over two layers in each direction and
 # three tracks apart, because at the default pitch of two tracks on one layer

@@ -12,13 +12,43 @@ proc figure {name value} {
   puts "signoff $name $value"
 }
 
-# Report the worst setup and hold slack of each corner
+# Take the port clock over from layout, through the flow's hook
+if {[info exists ::env(SIGNOFF_CLOCK_TCL)]} {
+  source $::env(SIGNOFF_CLOCK_TCL)
+}
+
+# Read the earliest and latest arrival of i_clk at the registers of a corner
+proc register_clock_latency {corner} {
+  sta::redirect_string_begin
+  report_clock_latency -clock i_clk -corner $corner -digits 2
+  set text [sta::redirect_string_end]
+  foreach line [split $text "\n"] {
+    if {[regexp {^\s*(-?[0-9.]+)\s+(-?[0-9.]+)\s+latency\s*$} $line -> early late]} {
+      return [list $early $late]
+    }
+  }
+  error "signoff: no clock latency for corner $corner"
+}
+
+# Time each corner with the port clock at that corner's tree. The neighbours
+# sit on the same tree, and one latency for both corners would pair the fast
+# tree's earliest edge with the slow tree's latest one.
 foreach corner $::env(CORNERS) {
+  lassign [register_clock_latency $corner] early late
+  set_clock_latency -source -early $early [get_clocks io_clk]
+  set_clock_latency -source -late $late [get_clocks io_clk]
+  puts "signoff: corner $corner, port clock latency $early to $late ps"
   figure setup_ws_$corner [format %.1f [sta::worst_slack -max -corner $corner]]
   figure hold_ws_$corner [format %.1f [sta::worst_slack -min -corner $corner]]
+  figure setup_tns_$corner [format %.1f [total_negative_slack -max -corner $corner]]
+  figure hold_tns_$corner [format %.1f [total_negative_slack -min -corner $corner]]
+
+  # List the worst paths for the record
+  report_checks -corner $corner -path_delay max -group_path_count 5 -format end
+  report_checks -corner $corner -path_delay min -group_path_count 5 -format end
+  report_checks -corner $corner -path_delay max -fields {slew cap fanout}
+  report_checks -corner $corner -path_delay min
 }
-figure setup_tns [format %.1f [total_negative_slack -max]]
-figure hold_tns [format %.1f [total_negative_slack -min]]
 
 # Count signal nets with pins but no routed wire
 set block [ord::get_db_block]
@@ -76,11 +106,3 @@ foreach inst [$block getInsts] {
 figure cells $cells
 figure macros $macros
 figure area_um2 [format %.1f $area]
-
-# List the worst paths of each corner for the record
-foreach corner $::env(CORNERS) {
-  report_checks -corner $corner -path_delay max -group_path_count 5 -format end
-  report_checks -corner $corner -path_delay min -group_path_count 5 -format end
-}
-report_checks -path_delay max -fields {slew cap fanout}
-report_checks -path_delay min

@@ -5,6 +5,7 @@
 module ym_top_resetx_tb;
   import ym_pkg::*;
 
+  localparam int unsigned CHECK_CYCLES = 32;
   localparam int unsigned WATCHDOG_CYCLES = 1000;
 
   int unsigned reset_cycles;
@@ -203,22 +204,30 @@ module ym_top_resetx_tb;
     .o_irq(o_irq)
   );
 
-  // Gather the handshake and interrupt outputs
-  logic [16:0] control;
-  logic [1:0] last;
+  // Gather the handshake, burst-end and interrupt outputs
+  logic [18:0] control;
 
   assign control = {
-    o_s_axil_awready, o_s_axil_wready, o_s_axil_bvalid, o_s_axil_arready, o_s_axil_rvalid,
-    o_m_axi_host_awvalid, o_m_axi_host_wvalid, o_m_axi_host_bready, o_m_axi_host_arvalid,
+    o_s_axil_awready,
+    o_s_axil_wready,
+    o_s_axil_bvalid,
+    o_s_axil_arready,
+    o_s_axil_rvalid,
+    o_m_axi_host_awvalid,
+    o_m_axi_host_wvalid,
+    o_m_axi_host_wlast,
+    o_m_axi_host_bready,
+    o_m_axi_host_arvalid,
     o_m_axi_host_rready,
-    o_m_axi_harq_awvalid, o_m_axi_harq_wvalid, o_m_axi_harq_bready, o_m_axi_harq_arvalid,
+    o_m_axi_harq_awvalid,
+    o_m_axi_harq_wvalid,
+    o_m_axi_harq_wlast,
+    o_m_axi_harq_bready,
+    o_m_axi_harq_arvalid,
     o_m_axi_harq_rready,
     o_s_axis_llr_tready,
     o_irq
   };
-
-  // Burst ends count only with their valid, so they are reported, not failed
-  assign last = {o_m_axi_host_wlast, o_m_axi_harq_wlast};
 
   initial i_clk = 1'b0;
   always #1.5 i_clk = ~i_clk;
@@ -275,15 +284,11 @@ module ym_top_resetx_tb;
     #0.5 i_rst_n = 1'b1;
     $display("resetx: reset released");
 
-    for (cycle = 0; cycle < 32; cycle++) begin
+    for (cycle = 0; cycle < CHECK_CYCLES; cycle++) begin
       @(negedge i_clk);
       if ($isunknown(control)) begin
         errors++;
         $display("resetx: cycle %0d after reset, unknown control outputs %b", cycle, control);
-      end
-      if (cycle == 0 && $isunknown(last)) begin
-        $display("resetx: note, unknown wlast outputs %b while wvalid is %b", last,
-                 {o_m_axi_host_wvalid, o_m_axi_harq_wvalid});
       end
     end
 
