@@ -22,7 +22,7 @@ all: lint test elab
 
 # Lint of the default and the all-out build
 
-lint:
+lint: format-check
 	@echo "lint: default build"
 	verilator --lint-only -Wall --top-module ym_top rtl/lint.vlt -f $(RTL_F) -f $(MODELS_F)
 	@echo "lint: all-out build"
@@ -128,3 +128,16 @@ model:
 .PHONY: mutants
 mutants:
 	$(PYTHON) dv/mutants/run.py --jobs $(JOBS)
+
+# Source formatting of the RTL, testbenches and proofs; fails on any file the formatter would change
+VERIBLE_FLAGS := rtl/verible.flags
+.PHONY: format-check
+format-check:
+	@fail=0; total=0; for f in $$(find rtl dv formal syn -name '*.sv' | sort); do \
+	  total=$$((total+1)); \
+	  if ! verible-verilog-format --verify --flagfile=$(VERIBLE_FLAGS) $$f > /dev/null 2>&1; then \
+	    echo "format-check: $$f is not formatted"; fail=$$((fail+1)); \
+	  fi; \
+	done; \
+	echo "format-check: $$((total-fail)) passed, $$fail failed"; \
+	[ $$fail -eq 0 ]

@@ -126,8 +126,7 @@ module ym_app_hazard_prove
     if (!i_rst_n || i_srst_clear) begin
       pending_r <= '0;
     end else begin
-      pending_r <= (pending_r & ~written) |
-                   ((iss_fire && !i_iss_ext) ? (KERNEL_COLS'(1) << i_iss_col) : '0);
+      pending_r <= (pending_r & ~written) | ((iss_fire && !i_iss_ext) ? (KERNEL_COLS'(1) << i_iss_col) : '0);
     end
   end
 

@@ -297,9 +297,10 @@ module ym_front_order
 
   assign watch_due = watch_state_r == 2'd1 && ahead_r == '0;
 
-  a_no_phantom: assert property (@(posedge i_clk) !armed_r || !complete || inflight_r != '0);
-  a_in_order: assert property (@(posedge i_clk) !armed_r || !complete
-    || ((complete_tag == watch_tag_r) == watch_due));
+  a_no_phantom :
+  assert property (@(posedge i_clk) !armed_r || !complete || inflight_r != '0);
+  a_in_order :
+  assert property (@(posedge i_clk) !armed_r || !complete || ((complete_tag == watch_tag_r) == watch_due));
 
   // Occupancy of the path from the descriptor queue to the completion queue
   logic [CNT_W-1:0] desc_count;
@@ -360,29 +361,38 @@ module ym_front_order
     end
   end
 
-  a_conserved: assert property (@(posedge i_clk) !armed_r || inflight_r == occupancy);
-  a_watch_held: assert property (@(posedge i_clk) !armed_r || watch_state_r != 2'd3);
-  a_watch_ahead: assert property (@(posedge i_clk) !armed_r || watch_state_r != 2'd1
-    || ahead_r < inflight_r);
-  a_slot_tags: assert property (@(posedge i_clk) !armed_r || &slot_ok);
-  a_desc_fifo: assert property (@(posedge i_clk) !armed_r
+  a_conserved :
+  assert property (@(posedge i_clk) !armed_r || inflight_r == occupancy);
+  a_watch_held :
+  assert property (@(posedge i_clk) !armed_r || watch_state_r != 2'd3);
+  a_watch_ahead :
+  assert property (@(posedge i_clk) !armed_r || watch_state_r != 2'd1 || ahead_r < inflight_r);
+  a_slot_tags :
+  assert property (@(posedge i_clk) !armed_r || &slot_ok);
+  a_desc_fifo :
+  assert property (@(posedge i_clk) !armed_r
     || (desc_count <= CNT_W'(DESC_DEPTH) && u_dut.u_fetch.u_desc_fifo.wr_ptr_r
         == 2'(u_dut.u_fetch.u_desc_fifo.rd_ptr_r + 2'(desc_count))));
-  a_info_fifo: assert property (@(posedge i_clk) !armed_r
+  a_info_fifo :
+  assert property (@(posedge i_clk) !armed_r
     || (info_count <= CNT_W'(INFO_DEPTH) && u_dut.u_cmpl.u_info_fifo.wr_ptr_r
         == 3'(u_dut.u_cmpl.u_info_fifo.rd_ptr_r + 3'(info_count))));
-  a_fetch_room: assert property (@(posedge i_clk) !armed_r
-    || 32'(u_dut.u_fetch.pending_r) + 32'(desc_count) <= DESC_DEPTH);
-  a_fetch_open: assert property (@(posedge i_clk) !armed_r
+  a_fetch_room :
+  assert property (@(posedge i_clk) !armed_r || 32'(u_dut.u_fetch.pending_r) + 32'(desc_count) <= DESC_DEPTH);
+  a_fetch_open :
+  assert property (@(posedge i_clk) !armed_r
     || 32'(u_dut.u_fetch.pending_r) == 32'(ar_open_r) + 32'(arvalid));
-  a_cmpl_open: assert property (@(posedge i_clk) !armed_r
+  a_cmpl_open :
+  assert property (@(posedge i_clk) !armed_r
     || 32'(u_dut.u_cmpl.writes_r) == 32'(aw_open_r) + 32'(cmpl_awvalid));
-  a_derive_state: assert property (@(posedge i_clk) !armed_r
-    || 5'(u_dut.u_derive.state_r) <= DERIVE_LAST);
-  a_srst_state: assert property (@(posedge i_clk) !armed_r
+  a_derive_state :
+  assert property (@(posedge i_clk) !armed_r || 5'(u_dut.u_derive.state_r) <= DERIVE_LAST);
+  a_srst_state :
+  assert property (@(posedge i_clk) !armed_r
     || (u_dut.u_srst.quiesce_r == (2'(u_dut.u_srst.state_r) != SRST_IDLE)
         && u_dut.u_srst.clear_r == (2'(u_dut.u_srst.state_r) == SRST_CLEAR)));
-  a_srst_drained: assert property (@(posedge i_clk) !armed_r
+  a_srst_drained :
+  assert property (@(posedge i_clk) !armed_r
     || 2'(u_dut.u_srst.state_r) != SRST_CLEAR
     || (u_dut.u_fetch.pending_r == '0 && !arvalid && u_dut.u_cmpl.writes_r == '0 && !cmpl_awvalid));
 
@@ -395,7 +405,7 @@ module ym_front_order
     else if (watch_accept && inflight_r != '0) behind_r <= 1'b1;
   end
 
-  c_watch_done: cover property (@(posedge i_clk) armed_r && i_rst_n && behind_r
-    && watch_state_r == 2'd2);
+  c_watch_done :
+  cover property (@(posedge i_clk) armed_r && i_rst_n && behind_r && watch_state_r == 2'd2);
 
 endmodule

@@ -45,8 +45,7 @@ module ym_shift_prove
   endfunction
 
   // Rotation by repeated subtraction
-  function automatic logic [DATA_W-1:0] rotation(input logic [DATA_W-1:0] data,
-                                                 input logic [ZC_W-1:0] zc,
+  function automatic logic [DATA_W-1:0] rotation(input logic [DATA_W-1:0] data, input logic [ZC_W-1:0] zc,
                                                  input logic [ZC_W-1:0] shift);
     logic [DATA_W-1:0] value;
     logic [ZC_W:0] source;

@@ -5,6 +5,9 @@
 // the generator and run it again. The layer order and the column orders come
 // from a search against the schedule model in rtl/gen/sched_model.py.
 
+// Keep the table rows as written
+// verilog_format: off
+
 package ym_bg_pkg;
 
   /* verilator lint_off UNUSEDPARAM */  // Every unit reads only the tables it needs

@@ -30,8 +30,7 @@ module ym_shift
 
   function automatic logic [DATA_W-1:0] shift_down(input logic [DATA_W-1:0] data,
                                                    input logic [AMOUNT_W-1:0] amount,
-                                                   input int unsigned first,
-                                                   input int unsigned last);
+                                                   input int unsigned first, input int unsigned last);
     logic [DATA_W-1:0] value;
     value = data;
     for (int unsigned level = first; level < last; level++) begin
@@ -41,8 +40,7 @@ module ym_shift
   endfunction
 
   function automatic logic [DATA_W-1:0] shift_up(input logic [DATA_W-1:0] data,
-                                                 input logic [AMOUNT_W-1:0] amount,
-                                                 input int unsigned first,
+                                                 input logic [AMOUNT_W-1:0] amount, input int unsigned first,
                                                  input int unsigned last);
     logic [DATA_W-1:0] value;
     value = data;
@@ -135,8 +133,7 @@ module ym_shift
 
 `ifndef SYNTHESIS
   // Reference rotation for the assertions
-  function automatic logic [DATA_W-1:0] rotation(input logic [DATA_W-1:0] data,
-                                                 input logic [ZC_W-1:0] size,
+  function automatic logic [DATA_W-1:0] rotation(input logic [DATA_W-1:0] data, input logic [ZC_W-1:0] size,
                                                  input logic [ZC_W-1:0] shift);
     logic [DATA_W-1:0] value;
     int unsigned source;
@@ -151,20 +148,23 @@ module ym_shift
     return value;
   endfunction
 
-  a_legal_request: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_legal_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_valid |-> (i_zc != '0) && (i_zc <= ZC_W'(Z_MAX)) && (i_shift < i_zc));
 
-  a_up_shift: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid |-> (i_up_shift == i_zc - i_shift));
+  a_up_shift :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> (i_up_shift == i_zc - i_shift));
 
-  a_valid_latency: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid |-> ##2 o_valid);
+  a_valid_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##2 o_valid);
 
-  a_no_spurious_valid: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !i_valid |-> ##2 !o_valid);
+  a_no_spurious_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_valid |-> ##2 !o_valid);
 
-  a_rotation: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid |-> ##2 (o_data == rotation($past(i_data, 2), $past(i_zc, 2), $past(i_shift, 2))));
+  a_rotation :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##2 (o_data == rotation(
+      $past(i_data, 2), $past(i_zc, 2), $past(i_shift, 2)
+  )));
 `endif
 
 endmodule

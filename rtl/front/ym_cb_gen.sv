@@ -87,10 +87,14 @@ module ym_cb_gen
   assign o_cb_rrec = out_r;
 
 `ifndef SYNTHESIS
-  a_out_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_cb_rrec_valid && !i_cb_rrec_ready |=> $past(i_srst_clear) || (o_cb_rrec_valid && $stable(o_cb_rrec)));
-  a_legal_only: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    load |-> !i_tb.desc_err && i_tb.num_cb != '0);
+  a_out_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cb_rrec_valid && !i_cb_rrec_ready |=> $past(
+      i_srst_clear
+  ) || (o_cb_rrec_valid && $stable(
+      o_cb_rrec
+  )));
+  a_legal_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load |-> !i_tb.desc_err && i_tb.num_cb != '0);
 `endif
 
 endmodule

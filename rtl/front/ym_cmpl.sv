@@ -356,8 +356,12 @@ module ym_cmpl
   end
 
   // Hold the error flags of each issued entry until CMPL_PROD passes it
-  assign issued_flags = {info.desc_err, !info.desc_err && ing_done.err,
-                         !info.desc_err && harq_done.err, !info.desc_err && out_done.err};
+  assign issued_flags = {
+    info.desc_err,
+    !info.desc_err && ing_done.err,
+    !info.desc_err && harq_done.err,
+    !info.desc_err && out_done.err
+  };
 
   /* verilator lint_off PINCONNECTEMPTY */
   // The write count already bounds this queue, so its occupancy is not needed
@@ -475,30 +479,44 @@ module ym_cmpl
   assign o_tb_count = info_count;
 
 `ifndef SYNTHESIS
-  a_aw_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_cmpl_awvalid && !i_cmpl_awready |=> o_cmpl_awvalid && $stable(o_cmpl_awaddr));
-  a_w_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_cmpl_wvalid && !i_cmpl_wready |=> $past(i_srst_clear) || (o_cmpl_wvalid && $stable(o_cmpl_wdata)
-      && $stable(o_cmpl_wlast)));
-  a_ring_not_full: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    issue |-> ring_next(iidx_r, i_cmpl_size) != i_cmpl_cons);
-  a_w_room: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    gen_valid_r |-> w_fifo_ready);
-  a_no_stray_response: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    response |-> writes_r != '0 && flags_valid);
-  a_flags_room: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    issue |-> flags_ready);
-  a_reports_fit: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_aw_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_cmpl_awvalid && !i_cmpl_awready |=> o_cmpl_awvalid && $stable(
+      o_cmpl_awaddr
+  ));
+  a_w_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cmpl_wvalid && !i_cmpl_wready |=> $past(
+      i_srst_clear
+  ) || (o_cmpl_wvalid && $stable(
+      o_cmpl_wdata
+  ) && $stable(
+      o_cmpl_wlast
+  )));
+  a_ring_not_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> ring_next(
+      iidx_r, i_cmpl_size
+  ) != i_cmpl_cons);
+  a_w_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) gen_valid_r |-> w_fifo_ready);
+  a_no_stray_response :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) response |-> writes_r != '0 && flags_valid);
+  a_flags_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> flags_ready);
+  a_reports_fit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_ing_done_valid |-> ing_fifo_ready) and (i_harq_done_valid |-> harq_fifo_ready)
       and (i_out_done_valid |-> out_fifo_ready));
-  a_tags_match: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_tags_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     issue |-> ing_done.tag == info.tag && harq_done.tag == info.tag && out_done.tag == info.tag);
-  a_status_order: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_status_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     status_take |-> i_cb_status.cb_idx == wcount_r && 32'(i_cb_status.cb_idx) < MAX_CB);
-  a_status_count: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_status_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     issue && !info.desc_err |-> slot_count_r[rslot_r] == info.num_cb);
-  a_no_write_in_quiesce: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    issue |-> !i_srst_quiesce);
+  a_no_write_in_quiesce :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> !i_srst_quiesce);
 `endif
 
 endmodule

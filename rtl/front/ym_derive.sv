@@ -76,7 +76,9 @@ module ym_derive
 
   // Redundancy-version start fraction n of TS 38.212 Table 5.4.2.1-2
   function automatic logic [5:0] rv_fraction(input logic bg2, input logic [1:0] rv);
-    case ({bg2, rv})
+    case ({
+      bg2, rv
+    })
       3'b001: return 6'd17;
       3'b010: return 6'd33;
       3'b011: return 6'd56;
@@ -505,14 +507,20 @@ module ym_derive
   assign o_busy = (state_r != ST_IDLE);
 
 `ifndef SYNTHESIS
-  a_out_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_tb_valid && !i_tb_ready |=> $past(i_srst_clear) || (o_tb_valid && $stable(o_tb)));
-  a_div_idle: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    div_start |-> !div_busy);
-  a_legal_counts: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_out_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tb_valid && !i_tb_ready |=> $past(
+      i_srst_clear
+  ) || (o_tb_valid && $stable(
+      o_tb
+  )));
+  a_div_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) div_start |-> !div_busy);
+  a_legal_counts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_tb_valid && !o_tb.desc_err |-> o_tb.num_cb != '0 && 32'(o_tb.num_cb) <= MAX_CB
       && o_tb.num_lo <= o_tb.num_cb && o_tb.zc != '0 && 32'(o_tb.zc) <= Z_MAX);
-  a_legal_e: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_legal_e :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_tb_valid && !o_tb.desc_err |-> o_tb.e_lo != '0 && o_tb.e_hi >= o_tb.e_lo);
 `endif
 

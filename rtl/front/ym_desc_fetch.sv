@@ -182,15 +182,19 @@ module ym_desc_fetch
   assign o_idle = (pending_r == '0);
 
 `ifndef SYNTHESIS
-  a_ar_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_ar_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_m_axi_host_arvalid && !i_m_axi_host_arready |=> o_m_axi_host_arvalid
-      && $stable(o_m_axi_host_araddr));
-  a_room_reserved: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    fifo_push |-> fifo_ready);
-  a_no_stray_data: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      && $stable(
+      o_m_axi_host_araddr
+  ));
+  a_room_reserved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fifo_push |-> fifo_ready);
+  a_no_stray_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     beat_done |-> pending_r != '0 && i_m_axi_host_rid == HOST_ID_DESC && i_m_axi_host_rlast);
-  a_in_flight_bound: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    32'(pending_r) + 32'(fifo_count) <= DEPTH);
+  a_in_flight_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(pending_r) + 32'(fifo_count) <= DEPTH);
 `endif
 
 endmodule

@@ -78,14 +78,19 @@ module ym_divider
   assign o_remainder = remainder_r;
 
 `ifndef SYNTHESIS
-  a_divisor_nonzero: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_start && !busy_r |-> i_divisor != '0);
-  a_bits_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_divisor_nonzero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start && !busy_r |-> i_divisor != '0);
+  a_bits_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_start && !busy_r |-> i_bits != '0 && 32'(i_bits) <= DIVIDEND_W);
-  a_no_restart: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_start |-> !busy_r);
-  a_result_hold: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !busy_r && !i_start |=> $stable(o_quotient) && $stable(o_remainder));
+  a_no_restart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !busy_r);
+  a_result_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !busy_r && !i_start |=> $stable(
+      o_quotient
+  ) && $stable(
+      o_remainder
+  ));
 `endif
 
 endmodule

@@ -426,21 +426,35 @@ module ym_front
 
   assign front_empty = !job_valid && !derive_busy && !tb_valid && (tb_count == '0);
 
-  a_complete_at_most_once: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    completed_r <= accepted_r);
-  a_complete_all: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    front_empty |-> completed_r == accepted_r);
-  a_complete_in_order: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    u_cmpl.issue |-> issue_in_order);
-  a_fork_fits: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_complete_at_most_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) completed_r <= accepted_r);
+  a_complete_all :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) front_empty |-> completed_r == accepted_r);
+  a_complete_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) u_cmpl.issue |-> issue_in_order);
+  a_fork_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     fork_go |-> ing_fifo_ready && harq_fifo_ready && out_fifo_ready && info_ready);
-  a_tb_ing_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_tb_ing_valid && !i_tb_ing_ready |=> $past(srst_clear) || (o_tb_ing_valid && $stable(o_tb_ing)));
-  a_tb_harq_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_tb_harq_valid && !i_tb_harq_ready |=> $past(srst_clear) || (o_tb_harq_valid && $stable(o_tb_harq)));
-  a_tb_out_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_tb_out_valid && !i_tb_out_ready |=> $past(srst_clear) || (o_tb_out_valid && $stable(o_tb_out)));
-  a_quiet_in_reset: assert property (@(posedge i_clk)
+  a_tb_ing_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tb_ing_valid && !i_tb_ing_ready |=> $past(
+      srst_clear
+  ) || (o_tb_ing_valid && $stable(
+      o_tb_ing
+  )));
+  a_tb_harq_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tb_harq_valid && !i_tb_harq_ready |=> $past(
+      srst_clear
+  ) || (o_tb_harq_valid && $stable(
+      o_tb_harq
+  )));
+  a_tb_out_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tb_out_valid && !i_tb_out_ready |=> $past(
+      srst_clear
+  ) || (o_tb_out_valid && $stable(
+      o_tb_out
+  )));
+  a_quiet_in_reset :
+  assert property (@(posedge i_clk)
     !i_rst_n ##1 !i_rst_n |-> !o_s_axil_awready && !o_s_axil_wready && !o_s_axil_arready
       && !o_s_axil_bvalid && !o_s_axil_rvalid && !o_m_axi_host_arvalid
       && !o_m_axi_host_rready && !o_cmpl_awvalid && !o_cmpl_wvalid && !o_cmpl_bready

@@ -130,8 +130,7 @@ module ym_ingress
   endfunction
 
   // Scale one LLR: sat127(floor((x * scale + 16) / 32))
-  function automatic logic [LLR_W-1:0] scale_llr(input logic [LLR_W-1:0] x,
-                                                 input logic [7:0] scale);
+  function automatic logic [LLR_W-1:0] scale_llr(input logic [LLR_W-1:0] x, input logic [7:0] scale);
     logic signed [16:0] product;
     logic signed [11:0] shifted;
     product = $signed(x) * $signed({1'b0, scale}) + 17'sd16;
@@ -376,22 +375,25 @@ module ym_ingress
   );
 
 `ifndef SYNTHESIS
-  a_ready_reset: assert property (@(posedge i_clk)
-    !i_rst_n |-> !o_s_axis_llr_tready && !o_tb_ing_ready);
-  a_tready_quiesce: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_srst_quiesce |-> !o_s_axis_llr_tready);
-  a_tready_record: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_s_axis_llr_tready && !drop_beat |-> rec_valid_r);
-  a_drop_not_ours: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    beat_fire && drop_beat |-> !ours && !emit);
-  a_done_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_ing_done_valid && !i_ing_done_ready && !i_srst_clear |=> o_ing_done_valid && $stable(o_ing_done));
-  a_fill_not_acc: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(fill_r && acc_r));
-  a_emit_left: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    emit |-> left_r != '0);
-  a_one_mode: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(acc_r && own_drop_r));
+  a_ready_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_s_axis_llr_tready && !o_tb_ing_ready);
+  a_tready_quiesce :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_srst_quiesce |-> !o_s_axis_llr_tready);
+  a_tready_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_s_axis_llr_tready && !drop_beat |-> rec_valid_r);
+  a_drop_not_ours :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_fire && drop_beat |-> !ours && !emit);
+  a_done_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_ing_done_valid && !i_ing_done_ready && !i_srst_clear |=> o_ing_done_valid && $stable(
+      o_ing_done
+  ));
+  a_fill_not_acc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(fill_r && acc_r));
+  a_emit_left :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) emit |-> left_r != '0);
+  a_one_mode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(acc_r && own_drop_r));
 `endif
 
 endmodule

@@ -240,15 +240,22 @@ module ym_ingress_align
   assign o_chunk_eq = chunk_eq_r;
 
 `ifndef SYNTHESIS
-  a_chunk_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_chunk_valid && !i_chunk_ready && !i_srst_clear |=> o_chunk_valid && $stable(o_chunk_data) &&
-    $stable(o_chunk_count) && $stable(o_chunk_blk_last));
-  a_residue_in_block: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    active_r |-> E_W'(rc_r) <= need_r);
-  a_first_beat: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_chunk_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_chunk_valid && !i_chunk_ready && !i_srst_clear |=> o_chunk_valid && $stable(
+      o_chunk_data
+  ) && $stable(
+      o_chunk_count
+  ) && $stable(
+      o_chunk_blk_last
+  ));
+  a_residue_in_block :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) active_r |-> E_W'(rc_r) <= need_r);
+  a_first_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_beat_valid && !active_r |-> i_beat_first && rd_ptr_r == '0 && rc_r == '0);
-  a_rd_ptr: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_beat_valid |-> 7'(rd_ptr_r) < i_beat_count);
+  a_rd_ptr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_beat_valid |-> 7'(rd_ptr_r) < i_beat_count);
 `endif
 
 endmodule

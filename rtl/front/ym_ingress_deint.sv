@@ -192,17 +192,24 @@ module ym_ingress_deint
   assign o_seg = seg_r;
 
 `ifndef SYNTHESIS
-  a_seg_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_seg_valid && !i_seg_ready && !i_srst_clear |=> o_seg_valid && $stable(o_seg));
-  a_no_overwrite: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    wr_fire |-> !full_r[wr_bank_r]);
-  a_first_at_round_start: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_seg_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_seg_valid && !i_seg_ready && !i_srst_clear |=> o_seg_valid && $stable(
+      o_seg
+  ));
+  a_no_overwrite :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_fire |-> !full_r[wr_bank_r]);
+  a_first_at_round_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     wr_fire && i_chunk_blk_first |-> slot_r == '0 && base_r == '0);
-  a_qm_legal: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_qm_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     wr_fire |-> i_chunk_qm inside {4'd1, 4'd2, 4'd4, 4'd6, 4'd8});
-  a_full_count: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_full_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     wr_fire && !i_chunk_blk_last |-> i_chunk_count == 7'(LANES));
-  a_rem_range: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_rem_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     wr_fire && round_done |-> rem != '0 && rem <= 7'(LANES));
 `endif
 

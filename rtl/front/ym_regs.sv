@@ -275,7 +275,9 @@ module ym_regs
   // Select the read value
   always_comb begin
     read_value = '0;
-    case ({i_s_axil_araddr[AXIL_ADDR_W-1:2], 2'b00})
+    case ({
+      i_s_axil_araddr[AXIL_ADDR_W-1:2], 2'b00
+    })
       REG_ID: read_value = ID_VALUE;
       REG_VERSION: read_value = VERSION_VALUE;
       REG_BUILD: begin
@@ -341,14 +343,23 @@ module ym_regs
   assign o_irq = |(irq_status_r & irq_enable_r);
 
 `ifndef SYNTHESIS
-  a_b_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_b_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_s_axil_bvalid && !i_s_axil_bready |=> o_s_axil_bvalid);
-  a_r_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_s_axil_rvalid && !i_s_axil_rready |=> o_s_axil_rvalid && $stable(o_s_axil_rdata));
-  a_no_write_in_srst: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_r_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_s_axil_rvalid && !i_s_axil_rready |=> o_s_axil_rvalid && $stable(
+      o_s_axil_rdata
+  ));
+  a_no_write_in_srst :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_srst_active |-> !o_s_axil_awready && !o_s_axil_wready);
-  a_irq_set_wins: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    |irq_set |=> (irq_status_r & $past(irq_set)) == $past(irq_set));
+  a_irq_set_wins :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) |irq_set |=> (irq_status_r & $past(
+      irq_set
+  )) == $past(
+      irq_set
+  ));
 `endif
 
 endmodule

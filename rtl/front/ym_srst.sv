@@ -61,12 +61,12 @@ module ym_srst
   assign o_active = (state_r != ST_IDLE);
 
 `ifndef SYNTHESIS
-  a_clear_one_cycle: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_srst_clear |=> !o_srst_clear);
-  a_clear_quiesced: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_srst_clear |-> o_srst_quiesce);
-  a_request_idle: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_request |-> state_r == ST_IDLE);
+  a_clear_one_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_srst_clear |=> !o_srst_clear);
+  a_clear_quiesced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_srst_clear |-> o_srst_quiesce);
+  a_request_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_request |-> state_r == ST_IDLE);
 `endif
 
 endmodule

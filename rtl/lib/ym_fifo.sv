@@ -59,10 +59,13 @@ module ym_fifo #(
   end
 
 `ifndef SYNTHESIS
-  a_no_overflow: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    count_r <= CNT_W'(DEPTH));
-  a_out_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid && !i_ready && !i_clr |=> o_valid && $stable(o_data));
+  a_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= CNT_W'(DEPTH));
+  a_out_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_valid && !i_ready && !i_clr |=> o_valid && $stable(
+      o_data
+  ));
 `endif
 
 endmodule

@@ -48,8 +48,11 @@ module ym_skid #(
   end
 
 `ifndef SYNTHESIS
-  a_out_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid && !i_ready && !i_clr |=> o_valid && $stable(o_data));
+  a_out_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_valid && !i_ready && !i_clr |=> o_valid && $stable(
+      o_data
+  ));
 `endif
 
 endmodule

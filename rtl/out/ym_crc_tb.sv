@@ -32,7 +32,7 @@ module ym_crc_tb
     for (int k = 0; k < 24; k++) dep[k] = IN24_W'(1) << (AXI_DATA_W + k);
     for (int i = 0; i < AXI_DATA_W; i++) begin
       fb = dep[23] ^ (IN24_W'(1) << i);
-      for (int k = 23; k > 0; k--) dep[k] = dep[k - 1];
+      for (int k = 23; k > 0; k--) dep[k] = dep[k-1];
       dep[0] = '0;
       for (int k = 0; k < 24; k++) if (POLY24[k]) dep[k] = dep[k] ^ fb;
     end
@@ -47,7 +47,7 @@ module ym_crc_tb
     for (int k = 0; k < 16; k++) dep[k] = IN16_W'(1) << (AXI_DATA_W + k);
     for (int i = 0; i < AXI_DATA_W; i++) begin
       fb = dep[15] ^ (IN16_W'(1) << i);
-      for (int k = 15; k > 0; k--) dep[k] = dep[k - 1];
+      for (int k = 15; k > 0; k--) dep[k] = dep[k-1];
       dep[0] = '0;
       for (int k = 0; k < 16; k++) if (POLY16[k]) dep[k] = dep[k] ^ fb;
     end
@@ -86,10 +86,10 @@ module ym_crc_tb
 
   always_comb begin
     for (int k = 0; k < 24; k++) begin
-      crc24_next[k] = ^(MASK24[k*IN24_W+:IN24_W] & {crc24_r, in_beat_r});
+      crc24_next[k] = ^(MASK24[k*IN24_W+:IN24_W] &{crc24_r, in_beat_r});
     end
     for (int k = 0; k < 16; k++) begin
-      crc16_next[k] = ^(MASK16[k*IN16_W+:IN16_W] & {crc16_r, in_beat_r});
+      crc16_next[k] = ^(MASK16[k*IN16_W+:IN16_W] &{crc16_r, in_beat_r});
     end
   end
 
@@ -111,8 +111,8 @@ module ym_crc_tb
   end
 
 `ifndef SYNTHESIS
-  a_reset_idle: assert property (@(posedge i_clk)
-    !i_rst_n || i_clr |=> !o_valid && !o_ok);
+  a_reset_idle :
+  assert property (@(posedge i_clk) !i_rst_n || i_clr |=> !o_valid && !o_ok);
 `endif
 
 endmodule

@@ -82,9 +82,16 @@ module ym_out
   logic [ZC_W-1:0] tb_zc;
   logic tb_crc24;
 
-  assign tb_in = {i_tb_out.job.tag, i_tb_out.job.out_addr[AXI_ADDR_W-1:6], i_tb_out.job.tbs,
-                  i_tb_out.desc_err, i_tb_out.num_cb, i_tb_out.kprime, i_tb_out.zc,
-                  i_tb_out.tb_crc24};
+  assign tb_in = {
+    i_tb_out.job.tag,
+    i_tb_out.job.out_addr[AXI_ADDR_W-1:6],
+    i_tb_out.job.tbs,
+    i_tb_out.desc_err,
+    i_tb_out.num_cb,
+    i_tb_out.kprime,
+    i_tb_out.zc,
+    i_tb_out.tb_crc24
+  };
 
   ym_fifo #(
     .WIDTH(REC_W),
@@ -315,20 +322,28 @@ module ym_out
   );
 
 `ifndef SYNTHESIS
-  a_col_order: assert property (@(posedge i_clk) disable iff (!i_rst_n || clr)
+  a_col_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clr)
     col_take && !clr |-> i_dec_col_index == col_r);
-  a_col_count: assert property (@(posedge i_clk) disable iff (!i_rst_n || clr)
+  a_col_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clr)
     col_take && i_dec_col_last && !clr
       |-> (col_r == 5'(BG1_INFO_COLS - 1)) || (col_r == 5'(BG2_INFO_COLS - 1)));
-  a_block_tag: assert property (@(posedge i_clk) disable iff (!i_rst_n || clr)
+  a_block_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clr)
     res_take && !clr |-> i_dec_res.ctx.tag == tag_r);
-  a_crc_sel: assert property (@(posedge i_clk) disable iff (!i_rst_n || clr)
+  a_crc_sel :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clr)
     beat_valid && beat_ready && !clr |-> crc_sel_valid);
-  a_status_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n || clr)
-    o_cb_status_valid && !i_cb_status_ready && !clr |=> o_cb_status_valid && $stable(o_cb_status));
-  a_tb_count: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    tb_count <= 2'd2 && crc_sel_count <= 2'd2);
-  a_zc_limit: assert property (@(posedge i_clk) disable iff (!i_rst_n || clr)
+  a_status_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clr)
+    o_cb_status_valid && !i_cb_status_ready && !clr |=> o_cb_status_valid && $stable(
+      o_cb_status
+  ));
+  a_tb_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tb_count <= 2'd2 && crc_sel_count <= 2'd2);
+  a_zc_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clr)
     start_take && !tb_desc_err && !clr |-> 32'(tb_zc) <= Z_MAX);
 `endif
 

@@ -116,9 +116,11 @@ module ym_out_pack
   );
 
 `ifndef SYNTHESIS
-  a_count_range: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
+  a_count_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
     i_valid && o_ready && !i_clr |-> (32'(i_count) <= Z_MAX) && (i_flush -> (i_count == '0)));
-  a_lanes_clear: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
+  a_lanes_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
     i_valid && o_ready && !i_clr |-> ((i_data >> i_count) == '0));
 `endif
 

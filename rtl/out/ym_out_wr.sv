@@ -184,8 +184,7 @@ module ym_out_wr
     if (!i_rst_n || i_clr) begin
       next_valid_r <= 1'b0;
     end else begin
-      next_valid_r <= iss_active && !iss_empty_tb && !rec_skip_r[iss_ptr_r] && !aw_grant
-                      && !iss_finish;
+      next_valid_r <= iss_active && !iss_empty_tb && !rec_skip_r[iss_ptr_r] && !aw_grant && !iss_finish;
     end
   end
 
@@ -485,37 +484,54 @@ module ym_out_wr
   assign o_axi_idle = (outstanding_r == '0);
 
 `ifndef SYNTHESIS
-  a_buf_bound: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
+  a_buf_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
     !i_clr |-> buf_count_r <= BUF_CNT_W'(BUF_DEPTH));
-  a_no_underrun: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
-    buf_re && !i_clr |-> buf_count_r != '0);
-  a_out_no_overflow: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
-    rd_inflight_r && !i_clr |-> out_ready);
-  a_crc_no_overflow: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
+  a_no_underrun :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr) buf_re && !i_clr |-> buf_count_r != '0);
+  a_out_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr) rd_inflight_r && !i_clr |-> out_ready);
+  a_crc_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
     i_crc_valid && !i_clr |-> crc_fifo_ready && (crc_count < 2'd2));
-  a_b_order_count: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    b_order_count <= $bits(b_order_count)'(MAX_OUT));
-  a_aw_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
-    o_awvalid && !i_awready && !i_clr |=> o_awvalid && $stable(o_awaddr) && $stable(o_awlen));
-  a_w_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
-    o_wvalid && !i_wready && !i_clr |=> o_wvalid && $stable(o_wdata) && $stable(o_wstrb));
-  a_b_expected: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
-    b_take && !i_clr |-> b_order_valid);
-  a_resp_no_overflow: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
+  a_b_order_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_order_count <= $bits(b_order_count)'(MAX_OUT));
+  a_aw_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
+    o_awvalid && !i_awready && !i_clr |=> o_awvalid && $stable(
+      o_awaddr
+  ) && $stable(
+      o_awlen
+  ));
+  a_w_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
+    o_wvalid && !i_wready && !i_clr |=> o_wvalid && $stable(
+      o_wdata
+  ) && $stable(
+      o_wstrb
+  ));
+  a_b_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr) b_take && !i_clr |-> b_order_valid);
+  a_resp_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
     b_take && b_order_last && !i_clr |-> resp_ready);
-  a_resp_count: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    resp_count <= $bits(resp_count)'(DONE_DEPTH));
-  a_outstanding_max: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    outstanding_r <= OUT_W'(MAX_OUT));
-  a_burst_bound: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
+  a_resp_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) resp_count <= $bits(resp_count)'(DONE_DEPTH));
+  a_outstanding_max :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) outstanding_r <= OUT_W'(MAX_OUT));
+  a_burst_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
     aw_grant && !i_clr |-> (next_len_r <= 5'd16) && (next_len_r != '0)
                  && (next_end_r == iss_index_r + 16'(next_len_r)));
-  a_done_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
-    o_done_valid && !i_done_ready && !i_clr |=> o_done_valid && $stable(o_done));
-  a_done_count: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    done_count <= $bits(done_count)'(DONE_DEPTH));
-  a_wq_count: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    wq_count <= $bits(wq_count)'(WQ_DEPTH));
+  a_done_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
+    o_done_valid && !i_done_ready && !i_clr |=> o_done_valid && $stable(
+      o_done
+  ));
+  a_done_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) done_count <= $bits(done_count)'(DONE_DEPTH));
+  a_wq_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wq_count <= $bits(wq_count)'(WQ_DEPTH));
 `endif
 
 endmodule

@@ -1,8 +1,7 @@
 // Testbench model self-test
 
 module tb_models_tb;
-  timeunit 1ns;
-  timeprecision 1ps;
+  timeunit 1ns; timeprecision 1ps;
 
   import ym_pkg::*;
   import ym_tb_pkg::*;
@@ -23,8 +22,8 @@ module tb_models_tb;
   // Watchdog
   always @(posedge clk) begin
     if (cycle == MAX_CYCLES) begin
-      note_error($sformatf("watchdog expired: %0d read beats, %0d write responses seen",
-                           r_seen.size(), b_seen.size()));
+      note_error($sformatf(
+                 "watchdog expired: %0d read beats, %0d write responses seen", r_seen.size(), b_seen.size()));
       $fatal(1, "FAIL tb_models: %s", first_error);
     end
   end
@@ -222,8 +221,7 @@ module tb_models_tb;
     join
   endtask
 
-  task automatic read_address(logic [AXI_ID_W-1:0] id, logic [AXI_ADDR_W-1:0] addr,
-                              int unsigned beats);
+  task automatic read_address(logic [AXI_ID_W-1:0] id, logic [AXI_ADDR_W-1:0] addr, int unsigned beats);
     @(posedge clk);
     arvalid <= 1'b1;
     arid <= id;
@@ -369,9 +367,11 @@ module tb_models_tb;
     end
   end
 
-  a_stream_stable: assert property (@(posedge clk) disable iff (!rst_n)
-    (tvalid && !tready) |=> tvalid && $stable({tdata, tuser, tlast}))
-    else note_error("stream beat changed while stalled");
+  a_stream_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) (tvalid && !tready) |=> tvalid && $stable(
+      {tdata, tuser, tlast}
+  ))
+  else note_error("stream beat changed while stalled");
 
   // Memory model: fixed latency, strobes, error responses, outstanding reads
   task automatic test_memory();
@@ -415,8 +415,7 @@ module tb_models_tb;
     foreach (b_seen[i]) begin
       if (b_seen[i] != ((i == 2) ? AXI_RESP_SLVERR : AXI_RESP_OKAY))
         note_error($sformatf("write burst %0d: response %0d", i + 1, b_seen[i]));
-      if (b_id_seen[i] != 4'(i)) note_error($sformatf("write burst %0d: ID %0d", i + 1,
-                                                       b_id_seen[i]));
+      if (b_id_seen[i] != 4'(i)) note_error($sformatf("write burst %0d: ID %0d", i + 1, b_id_seen[i]));
     end
     $display("[tb_models] %0d write bursts answered", b_seen.size());
 
@@ -434,8 +433,7 @@ module tb_models_tb;
         if (i == 1) begin
           if (r_seen[index].resp != AXI_RESP_SLVERR || r_seen[index].data != READ_POISON)
             note_error("read burst 3: no injected error response");
-        end else if (r_seen[index].resp != AXI_RESP_OKAY ||
-                     r_seen[index].data != expected_beat(a)) begin
+        end else if (r_seen[index].resp != AXI_RESP_OKAY || r_seen[index].data != expected_beat(a)) begin
           note_error($sformatf("read %h: data or response differ", a));
         end
         if (r_seen[index].last != (k == int'(beats[i]) - 1) || r_seen[index].id != 4'(i))
@@ -444,12 +442,10 @@ module tb_models_tb;
       end
     end
     foreach (expected[key]) begin
-      if (u_mem.get_beat(key) != expected[key])
-        note_error($sformatf("backdoor read %h differs", key));
+      if (u_mem.get_beat(key) != expected[key]) note_error($sformatf("backdoor read %h differs", key));
     end
     if (!u_mem.idle()) note_error("memory model not idle after the traffic");
-    $display("[tb_models] %0d beats read back, %0d beats stored", total_beats,
-             u_mem.beats_stored());
+    $display("[tb_models] %0d beats read back, %0d beats stored", total_beats, u_mem.beats_stored());
   endtask
 
   // Register driver against the slave above
@@ -463,8 +459,7 @@ module tb_models_tb;
       end
       for (int i = 0; i < int'(NUM_REGS); i++) begin
         u_regs.read_ok(AXIL_ADDR_W'(4 * i), data);
-        if (data != values[i])
-          note_error($sformatf("register %0d reads %h, written %h", i, data, values[i]));
+        if (data != values[i]) note_error($sformatf("register %0d reads %h, written %h", i, data, values[i]));
       end
     end
     u_regs.write_read_together(12'h008, 32'hCAFE_F00D, 12'h00C, data);
@@ -531,8 +526,9 @@ module tb_models_tb;
     $fdisplay(fd, "1000 000000000000ffff %0128h", {480'h0, 32'hAABB_CCDD});
     $fclose(fd);
     file = new();
-    if (file.load({scratch, "/tb_models_expect.hex"}, FILE_EXPECT) != 1 || file.addr[0] != 64'h1000 ||
-        file.mask[0] != 64'hFFFF || file.data[0][31:0] != 32'hAABB_CCDD)
+    if (file.load(
+            {scratch, "/tb_models_expect.hex"}, FILE_EXPECT
+        ) != 1 || file.addr[0] != 64'h1000 || file.mask[0] != 64'hFFFF || file.data[0][31:0] != 32'hAABB_CCDD)
       note_error("expectation file read wrong");
     if (file.load({scratch, "/tb_models_absent.hex"}, FILE_EXPECT) != -1) note_error("absent file not seen");
     $display("[tb_models] case files parsed");

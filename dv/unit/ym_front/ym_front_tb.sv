@@ -232,13 +232,15 @@ module ym_front_tb;
     end else begin
       if (arvalid && arready) begin
         if (arlen != 0 || arsize != AXI_SIZE_64B || arburst != AXI_BURST_INCR || arid != HOST_ID_DESC
-            || araddr[5:0] != 0) fail("bad descriptor read request");
+            || araddr[5:0] != 0)
+          fail("bad descriptor read request");
         read_q.push_back('{araddr, cycle + $urandom_range(lat_max, 1)});
       end
       arready <= ($urandom_range(99) >= bp_host);
       if (rvalid && rready) rvalid <= 1'b0;
-      if ((!rvalid || rready) && read_q.size() != 0 && read_q[0].due <= cycle
-          && $urandom_range(99) >= bp_host) begin
+      if ((!rvalid || rready) && read_q.size() != 0 && read_q[0].due <= cycle && $urandom_range(
+              99
+          ) >= bp_host) begin
         rvalid <= 1'b1;
         rdata <= mem_read(read_q[0].addr);
         rresp <= read_err_addr.exists(read_q[0].addr) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
@@ -272,7 +274,8 @@ module ym_front_tb;
       if (c_awvalid && c_awready) begin
         if (c_awlen != AXI_LEN_W'(CMPL_BEATS - 1)) fail("completion burst length");
         if ((c_awaddr - CMPL_BASE) % CMPL_BYTES != 0 || c_awaddr < CMPL_BASE
-            || c_awaddr >= CMPL_BASE + CMPL_BYTES * CMPL_RING) fail("completion address");
+            || c_awaddr >= CMPL_BASE + CMPL_BYTES * CMPL_RING)
+          fail("completion address");
         aw_q.push_back(c_awaddr);
         cmpl_written++;
         if (((cmpl_written - sw_consumed)) > CMPL_RING - 1) fail("completion ring overrun");
@@ -283,7 +286,7 @@ module ym_front_tb;
         wbeat_q.push_back({c_wlast, c_wdata});
       end
       while (aw_q.size() != 0 && wbeat_q.size() != 0) begin
-        host_mem[aw_q[0] + 64 * w_beat] = wbeat_q[0][511:0];
+        host_mem[aw_q[0]+64*w_beat] = wbeat_q[0][511:0];
         if (wbeat_q[0][512] != (w_beat == CMPL_BEATS - 1)) fail("completion wlast");
         void'(wbeat_q.pop_front());
         w_beat++;
@@ -309,7 +312,7 @@ module ym_front_tb;
   end
 
   // Lifting sizes met in legal records, per graph
-  bit zc_seen [2][512];
+  bit zc_seen[2][512];
 
   // Check a transport-block record against the vectors
   task automatic check_tb(input string name, input ym_tb_ctx_t rec, input int k);
@@ -327,13 +330,37 @@ module ym_front_tb;
         || rec.zc != e.zc || rec.ils != e.ils || rec.ncb != e.ncb || rec.k0 != e.k0
         || rec.e_lo != e.e_lo || rec.e_hi != e.e_hi || rec.num_lo != e.num_lo
         || rec.tb_crc24 != e.tb_crc24) begin
-      fail($sformatf({"%s: vector %0d got err %0d C %0d K' %0d Zc %0d iLS %0d Ncb %0d k0 %0d ",
-                      "E %0d/%0d lo %0d crc24 %0d, expected err %0d C %0d K' %0d Zc %0d iLS %0d ",
-                      "Ncb %0d k0 %0d E %0d/%0d lo %0d crc24 %0d"}, name, v,
-                     rec.desc_err, rec.num_cb, rec.kprime, rec.zc, rec.ils, rec.ncb, rec.k0,
-                     rec.e_lo, rec.e_hi, rec.num_lo, rec.tb_crc24, e.desc_err, e.num_cb,
-                     e.kprime, e.zc, e.ils, e.ncb, e.k0, e.e_lo, e.e_hi, e.num_lo,
-                     e.tb_crc24));
+      fail($sformatf(
+           {
+             "%s: vector %0d got err %0d C %0d K' %0d Zc %0d iLS %0d Ncb %0d k0 %0d ",
+             "E %0d/%0d lo %0d crc24 %0d, expected err %0d C %0d K' %0d Zc %0d iLS %0d ",
+             "Ncb %0d k0 %0d E %0d/%0d lo %0d crc24 %0d"
+           },
+           name,
+           v,
+           rec.desc_err,
+           rec.num_cb,
+           rec.kprime,
+           rec.zc,
+           rec.ils,
+           rec.ncb,
+           rec.k0,
+           rec.e_lo,
+           rec.e_hi,
+           rec.num_lo,
+           rec.tb_crc24,
+           e.desc_err,
+           e.num_cb,
+           e.kprime,
+           e.zc,
+           e.ils,
+           e.ncb,
+           e.k0,
+           e.e_lo,
+           e.e_hi,
+           e.num_lo,
+           e.tb_crc24
+           ));
     end
   endtask
 
@@ -446,8 +473,7 @@ module ym_front_tb;
         void'(ing_q.pop_front());
       end
       if (harq_done_valid && harq_done_ready) harq_done_valid <= 1'b0;
-      if ((!harq_done_valid || harq_done_ready) && harq_q.size() != 0
-          && harq_q[0].due <= cycle) begin
+      if ((!harq_done_valid || harq_done_ready) && harq_q.size() != 0 && harq_q[0].due <= cycle) begin
         harq_done_valid <= 1'b1;
         harq_done <= make_done(harq_q[0].k, 1);
         void'(harq_q.pop_front());
@@ -459,8 +485,7 @@ module ym_front_tb;
         void'(out_q.pop_front());
       end
       if (status_valid && status_ready) status_valid <= 1'b0;
-      if ((!status_valid || status_ready) && status_q.size() != 0
-          && status_q[0].due <= cycle) begin
+      if ((!status_valid || status_ready) && status_q.size() != 0 && status_q[0].due <= cycle) begin
         int v;
         v = era_vec[status_q[0].k];
         status_valid <= 1'b1;
@@ -556,12 +581,11 @@ module ym_front_tb;
     if (s_rresp != AXI_RESP_OKAY) fail("register read response");
   endtask
 
-  task automatic expect_reg(input logic [AXIL_ADDR_W-1:0] addr, input logic [31:0] value,
-                            input string what);
+  task automatic expect_reg(input logic [AXIL_ADDR_W-1:0] addr, input logic [31:0] value, input string what);
     logic [31:0] data;
     axil_read(addr, data);
-    if (data !== value) fail($sformatf("%s: register %03h reads %08h, expected %08h", what, addr,
-                                       data, value));
+    if (data !== value)
+      fail($sformatf("%s: register %03h reads %08h, expected %08h", what, addr, data, value));
   endtask
 
   // Apply reset and access the slave in the first cycle after it
@@ -612,11 +636,28 @@ module ym_front_tb;
     bit aw_done;
     bit w_done;
     logic [AXIL_ADDR_W-1:0] zero_regs [20];
-    zero_regs = '{REG_DESC_BASE_LO, REG_DESC_BASE_HI, REG_DESC_PROD, REG_DESC_CONS,
-                  REG_CMPL_BASE_LO, REG_CMPL_BASE_HI, REG_CMPL_PROD, REG_CMPL_CONS,
-                  REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_ERR_TAG, REG_ERR_DESC, REG_ERR_LENGTH,
-                  REG_ERR_HARQ, REG_ERR_WRITE, REG_PERF_BLOCKS, REG_PERF_ITERS, REG_PERF_BUSY,
-                  12'h0FC, 12'h018};
+    zero_regs = '{
+        REG_DESC_BASE_LO,
+        REG_DESC_BASE_HI,
+        REG_DESC_PROD,
+        REG_DESC_CONS,
+        REG_CMPL_BASE_LO,
+        REG_CMPL_BASE_HI,
+        REG_CMPL_PROD,
+        REG_CMPL_CONS,
+        REG_IRQ_STATUS,
+        REG_IRQ_ENABLE,
+        REG_ERR_TAG,
+        REG_ERR_DESC,
+        REG_ERR_LENGTH,
+        REG_ERR_HARQ,
+        REG_ERR_WRITE,
+        REG_PERF_BLOCKS,
+        REG_PERF_ITERS,
+        REG_PERF_BUSY,
+        12'h0FC,
+        12'h018
+    };
     $display("ym_front_tb: register test");
     expect_reg(REG_ID, ID_VALUE, "reset");
     expect_reg(REG_VERSION, VERSION_VALUE, "reset");
@@ -782,8 +823,16 @@ module ym_front_tb;
         logic [511:0] got;
         got = mem_read(CMPL_BASE + CMPL_BYTES * sw_cmpl_cons + 64 * beat);
         if (got !== expect_beat(v, beat)) begin
-          fail($sformatf("completion %0d (vector %0d) beat %0d: %h, expected %h", era_cmpl, v,
-                         beat, got[127:0], expect_beat(v, beat)));
+          fail($sformatf(
+               "completion %0d (vector %0d) beat %0d: %h, expected %h",
+               era_cmpl,
+               v,
+               beat,
+               got[127:0],
+               expect_beat(
+                   v, beat
+               )
+               ));
         end
       end
       if (expect_vec[v].desc_err) exp_desc_err++;
@@ -814,7 +863,7 @@ module ym_front_tb;
       if (batch > room) batch = room;
       if (batch > first + count - next) batch = first + count - next;
       for (int i = 0; i < batch; i++) begin
-        host_mem[DESC_BASE + 64 * sw_prod] = desc_vec[next];
+        host_mem[DESC_BASE+64*sw_prod] = desc_vec[next];
         era_vec.push_back(next);
         next++;
         sw_prod = (sw_prod + 1) % DESC_RING;
@@ -881,7 +930,7 @@ module ym_front_tb;
     if (!irq) fail("interrupt not raised for a completion write error");
     out_errors = 0;
     for (int k = 0; k < 6; k++) begin
-      if (!expect_vec[first + k].desc_err) out_errors += out_err_vec[first + k];
+      if (!expect_vec[first+k].desc_err) out_errors += out_err_vec[first+k];
     end
     expect_reg(REG_ERR_WRITE, 32'(1 + out_errors), "ERR_WRITE counts the completion write error");
 
@@ -922,8 +971,8 @@ module ym_front_tb;
         end
       end
     end
-    $display("ym_front_tb: lifting sizes derived, BG1 %0d of %0d, BG2 %0d of %0d", seen[0],
-             expected[0], seen[1], expected[1]);
+    $display("ym_front_tb: lifting sizes derived, BG1 %0d of %0d, BG2 %0d of %0d", seen[0], expected[0],
+             seen[1], expected[1]);
   endtask
 
   // CMPL_PROD and IRQ_STATUS.CMPL change in the same cycle
@@ -963,8 +1012,7 @@ module ym_front_tb;
     $readmemh({dir, "/desc.hex"}, desc_vec);
     $readmemh({dir, "/expect.hex"}, expect_vec);
     fd = $fopen({dir, "/expect.hex"}, "r");
-    if (fd == 0 || desc_vec[NUM_DESC - 1] === 'x || expect_vec[NUM_DESC - 1] === 'x)
-      $fatal(1, "vectors missing");
+    if (fd == 0 || desc_vec[NUM_DESC-1] === 'x || expect_vec[NUM_DESC-1] === 'x) $fatal(1, "vectors missing");
     $fclose(fd);
     for (int v = 0; v < NUM_DESC; v++) begin
       len_err_vec[v] = ($urandom_range(9) == 0);
@@ -1003,7 +1051,7 @@ module ym_front_tb;
     // Read error halts the ring until a soft reset
     $display("ym_front_tb: descriptor read error");
     soft_reset();
-    read_err_addr[DESC_BASE + 64 * 3] = 1'b1;
+    read_err_addr[DESC_BASE+64*3] = 1'b1;
     submit(0, 6);
     repeat (400) @(posedge clk);
     drain(3);
@@ -1027,7 +1075,7 @@ module ym_front_tb;
     $display("ym_front_tb: soft reset under traffic");
     soft_reset();
     for (int i = 0; i < 30; i++) begin
-      host_mem[DESC_BASE + 64 * sw_prod] = desc_vec[26 + i];
+      host_mem[DESC_BASE+64*sw_prod] = desc_vec[26+i];
       era_vec.push_back(26 + i);
       sw_prod = (sw_prod + 1) % DESC_RING;
     end

@@ -229,7 +229,7 @@ module ym_out_tb;
   int done_ready_pct = 70;
 
   // CRC of the specification, first bit first
-  function automatic logic [23:0] crc_bits(bit bits [], int unsigned count, bit crc24);
+  function automatic logic [23:0] crc_bits(bit bits[], int unsigned count, bit crc24);
     logic [23:0] r;
     r = '0;
     for (int unsigned i = 0; i < count; i++) begin
@@ -268,7 +268,7 @@ module ym_out_tb;
     for (int unsigned i = 0; i < tbs; i++) j.stream[i] = $urandom_range(0, 1);
     parity = crc_bits(j.stream, tbs, j.crc24);
     for (int unsigned i = 0; i < (j.crc24 ? 24 : 16); i++) begin
-      j.stream[tbs + i] = j.crc24 ? parity[23 - i] : parity[15 - i];
+      j.stream[tbs+i] = j.crc24 ? parity[23-i] : parity[15-i];
     end
     return j;
   endfunction
@@ -334,7 +334,9 @@ module ym_out_tb;
       res_valid <= 1'b0;
       for (int unsigned c = 0; c < ncols; c++) begin
         logic [Z_MAX-1:0] d;
-        while ($urandom_range(0, 99) < col_gap_pct) begin
+        while ($urandom_range(
+            0, 99
+        ) < col_gap_pct) begin
           col_valid <= 1'b0;
           @(posedge clk);
           if (abort) return;
@@ -343,7 +345,7 @@ module ym_out_tb;
         for (int unsigned l = 0; l < j.zc; l++) begin
           int unsigned k;
           k = c * j.zc + l;
-          if (k < per_blk) d[l] = j.stream[r * per_blk + k];
+          if (k < per_blk) d[l] = j.stream[r*per_blk+k];
           else if (k < j.kprime) d[l] = $urandom_range(0, 1);
           if (j.corrupt && r == 0 && k == 3) d[l] = !d[l];
         end
@@ -450,8 +452,8 @@ module ym_out_tb;
         j = done_q.pop_front();
         if (done.tag != TAG_W'(j.tag) || done.err != j.exp_err
             || done.tb_crc_ok != (!j.desc_err && !j.corrupt)) begin
-          $error("out_done tag %0d err %0d crc %0d, expected tag %0d err %0d crc %0d", done.tag,
-                 done.err, done.tb_crc_ok, j.tag, j.exp_err, !j.desc_err && !j.corrupt);
+          $error("out_done tag %0d err %0d crc %0d, expected tag %0d err %0d crc %0d", done.tag, done.err,
+                 done.tb_crc_ok, j.tag, j.exp_err, !j.desc_err && !j.corrupt);
           errors++;
         end
         if (!j.desc_err && !j.exp_err) check_memory(j);
@@ -468,11 +470,11 @@ module ym_out_tb;
     bad = 0;
     for (int unsigned n = 0; n < bytes; n++) begin
       byte unsigned expected;
-      for (int k = 0; k < 8; k++) expected[7 - k] = j.stream[8 * n + k];
-      if (j.corrupt && n == 0) expected[7 - 3] = !expected[7 - 3];
+      for (int k = 0; k < 8; k++) expected[7-k] = j.stream[8*n+k];
+      if (j.corrupt && n == 0) expected[7-3] = !expected[7-3];
       if (u_mem.peek(j.out_addr + n) != expected) begin
-        if (bad < 5) $error("tag %0d byte %0d: %h, expected %h", j.tag, n,
-                            u_mem.peek(j.out_addr + n), expected);
+        if (bad < 5)
+          $error("tag %0d byte %0d: %h, expected %h", j.tag, n, u_mem.peek(j.out_addr + n), expected);
         bad++;
       end
     end
@@ -492,17 +494,16 @@ module ym_out_tb;
     start = cycle;
     while (done_q.size() > 0 || cmpl_acked < cmpl_target) begin
       @(posedge clk);
-      if (cycle - start > limit) $fatal(1, "jobs did not finish: %0d outcomes pending",
-                                        done_q.size());
+      if (cycle - start > limit) $fatal(1, "jobs did not finish: %0d outcomes pending", done_q.size());
     end
     repeat (10) @(posedge clk);
   endtask
 
   // Lifting sizes: a times a power of two, up to Z_MAX
-  int unsigned lifts [$];
+  int unsigned lifts[$];
 
   function automatic void make_lifts();
-    int unsigned bases [8] = '{2, 3, 5, 7, 9, 11, 13, 15};
+    int unsigned bases[8] = '{2, 3, 5, 7, 9, 11, 13, 15};
     for (int unsigned z = 2; z <= Z_MAX; z++) begin
       foreach (bases[b]) begin
         int unsigned v;
@@ -674,8 +675,8 @@ module ym_out_tb;
     end
     wait_all(1000000);
 
-    $display("ym_out: %0d outcomes, %0d block statuses, %0d completion bursts", done_count,
-             status_count, cmpl_acked);
+    $display("ym_out: %0d outcomes, %0d block statuses, %0d completion bursts", done_count, status_count,
+             cmpl_acked);
     if (errors != 0) $fatal(1, "ym_out: %0d errors", errors);
     $display("PASS ym_out");
     $finish;

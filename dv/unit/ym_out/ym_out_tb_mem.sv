@@ -74,8 +74,7 @@ module ym_out_tb_mem
         if (i_awaddr[5:0] != '0) $error("write address not 64-byte aligned: %h", i_awaddr);
         if (i_awlen > 8'd15) $error("write burst of %0d beats", b.len);
         if (i_awsize != AXI_SIZE_64B || i_awburst != AXI_BURST_INCR) $error("bad size or type");
-        if ((b.beat >> 6) != ((b.beat + b.len - 1) >> 6)) $error("burst crosses 4 KB at %h",
-                                                                  i_awaddr);
+        if ((b.beat >> 6) != ((b.beat + b.len - 1) >> 6)) $error("burst crosses 4 KB at %h", i_awaddr);
         aw_q.push_back(b);
         bursts_seen++;
       end
@@ -87,11 +86,11 @@ module ym_out_tb_mem
         end else begin
           if (!aw_q[0].err) begin
             for (int n = 0; n < AXI_STRB_W; n++) begin
-              if (i_wstrb[n]) mem[(aw_q[0].beat + w_index) * 64 + n] = i_wdata[8*n+:8];
+              if (i_wstrb[n]) mem[(aw_q[0].beat+w_index)*64+n] = i_wdata[8*n+:8];
             end
           end
-          if (i_wlast != (w_index == aw_q[0].len - 1)) $error("WLAST at beat %0d of %0d",
-                                                            w_index, aw_q[0].len);
+          if (i_wlast != (w_index == aw_q[0].len - 1))
+            $error("WLAST at beat %0d of %0d", w_index, aw_q[0].len);
           if (i_wlast) begin
             burst_t b;
             b = aw_q.pop_front();
@@ -116,8 +115,7 @@ module ym_out_tb_mem
           bit older_same_id;
           older_same_id = 1'b0;
           for (int k = 0; k < i; k++) if (b_pend[k].id == b_pend[i].id) older_same_id = 1'b1;
-          if (!older_same_id && b_pend[i].due <= now && (pick < 0 || $urandom_range(0, 1) == 1))
-            pick = i;
+          if (!older_same_id && b_pend[i].due <= now && (pick < 0 || $urandom_range(0, 1) == 1)) pick = i;
         end
         if (pick >= 0) begin
           o_bvalid <= 1'b1;

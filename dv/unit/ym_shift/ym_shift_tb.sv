@@ -98,7 +98,7 @@ module ym_shift_env #(
   function automatic data_t rotate(data_t data, int unsigned zc, int unsigned shift);
     data_t value = '0;
     for (int unsigned lane = 0; lane < zc; lane++) begin
-      value[lane*WIDTH+:WIDTH] = data[((lane + shift) % zc)*WIDTH+:WIDTH];
+      value[lane*WIDTH+:WIDTH] = data[((lane+shift)%zc)*WIDTH+:WIDTH];
     end
     return value;
   endfunction
@@ -197,8 +197,7 @@ module ym_shift_env #(
       add(zc, zc - 1);
       for (int unsigned n = 0; n < VECTORS_PER_ZC; n++) add(zc, $urandom_range(zc - 1));
     end
-    $display("Z_MAX %0d: queued %0d requests over %0d lifting sizes", Z_MAX, requests.size(),
-             sizes);
+    $display("Z_MAX %0d: queued %0d requests over %0d lifting sizes", Z_MAX, requests.size(), sizes);
     drain();
 
     // Reset in mid-traffic, then traffic in the first cycle after it

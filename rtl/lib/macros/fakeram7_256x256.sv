@@ -9,7 +9,7 @@ module fakeram7_256x256 (
   output logic [255:0] rd_out
 );
 
-  logic [255:0] mem [256];
+  logic [255:0] mem[256];
 
   always_ff @(posedge clk) begin
     if (ce_in && we_in) mem[addr_in] <= wd_in;

@@ -9,7 +9,7 @@ module fakeram7_64x256 (
   output logic [255:0] rd_out
 );
 
-  logic [255:0] mem [64];
+  logic [255:0] mem[64];
 
   always_ff @(posedge clk) begin
     if (ce_in && we_in) mem[addr_in] <= wd_in;

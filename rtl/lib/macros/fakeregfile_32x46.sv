@@ -12,7 +12,7 @@ module fakeregfile_32x46 (
   output logic [45:0] rdata_out
 );
 
-  logic [45:0] mem [32];
+  logic [45:0] mem[32];
 
   always_ff @(posedge wclk) begin
     if (wen_in) mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);

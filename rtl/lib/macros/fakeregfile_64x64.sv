@@ -12,7 +12,7 @@ module fakeregfile_64x64 (
   output logic [63:0] rdata_out
 );
 
-  logic [63:0] mem [64];
+  logic [63:0] mem[64];
 
   always_ff @(posedge wclk) begin
     if (wen_in) mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
