@@ -203,12 +203,12 @@ module ym_cnu
   // Sign stores, one bank per write lane and issue slot. A row issues from the same slot in
   // every iteration of a block, so its signs are read back from the bank of that slot.
   logic [MAX_ROWS-1:0] sign_bank_r;
-  logic [1:0] sign_we;
-  logic [SIGN_AW-1:0] sign_waddr [2];
-  logic [Z_MAX-1:0] sign_wdata [2];
+  logic [1:0] sign_we_r;
+  logic [SIGN_AW-1:0] sign_waddr_r [2];
+  logic [Z_MAX-1:0] sign_wdata_r [2];
   logic [Z_MAX-1:0] sign_rdata [2][NUM_ISSUE];
-  logic [ROW_W-1:0] sign_wrow [2];
-  logic [ISSUE_W-1:0] sign_wissue [2];
+  logic [ROW_W-1:0] sign_wrow_r [2];
+  logic [ISSUE_W-1:0] sign_wissue_r [2];
 
   for (genvar b = 0; b < 2; b++) begin : g_sign
     for (genvar s = 0; s < int'(NUM_ISSUE); s++) begin : g_issue
@@ -217,9 +217,9 @@ module ym_cnu
         .DEPTH(SIGN_DEPTH)
       ) u_sign_store (
         .i_clk(i_clk),
-        .i_we(sign_we[b] && ((NUM_ISSUE == 1) || (sign_wissue[b] == ISSUE_W'(s))) && !rst),
-        .i_waddr(sign_waddr[b]),
-        .i_wdata(sign_wdata[b]),
+        .i_we(sign_we_r[b] && ((NUM_ISSUE == 1) || (sign_wissue_r[b] == ISSUE_W'(s))) && !rst),
+        .i_waddr(sign_waddr_r[b]),
+        .i_wdata(sign_wdata_r[b]),
         .i_re(rd_fire[s] && !rd_ext[s] && !rst),
         .i_raddr(rd_sign_addr[s]),
         .o_rdata(sign_rdata[b][s])
@@ -553,20 +553,20 @@ module ym_cnu
     always_ff @(posedge i_clk) begin
       if (rst) begin
         o_ln_valid[n] <= 1'b0;
-        sign_we[n] <= 1'b0;
+        sign_we_r[n] <= 1'b0;
       end else begin
         o_ln_valid[n] <= ln4_valid_r;
-        sign_we[n] <= ln4_valid_r;
+        sign_we_r[n] <= ln4_valid_r;
       end
       if (ln4_valid_r) parity_r <= parity_nxt;
       o_ln_app[n] <= new_app;
       o_ln_hd[n] <= new_hd;
       change_lanes_r <= (new_hd ^ ln4_old_hd_r) & mask;
       parity_lanes_r <= ln4_last_r ? ((parity_nxt ^ ((32'(ln4_slot_r) < NUM_SLOTS) ? slot_ext_hd_r[ln4_slot_r] : '0)) & mask) : '0;
-      sign_waddr[n] <= ((32'(ln4_slot_r) < NUM_SLOTS) ? slot_sign_base_r[ln4_slot_r] : '0) + SIGN_AW'(ln4_pos_r);
-      sign_wdata[n] <= new_sign;
-      sign_wrow[n] <= (32'(ln4_slot_r) < NUM_SLOTS) ? slot_row_r[ln4_slot_r] : '0;
-      sign_wissue[n] <= (32'(ln4_slot_r) < NUM_SLOTS) ? slot_issue_r[ln4_slot_r] : '0;
+      sign_waddr_r[n] <= ((32'(ln4_slot_r) < NUM_SLOTS) ? slot_sign_base_r[ln4_slot_r] : '0) + SIGN_AW'(ln4_pos_r);
+      sign_wdata_r[n] <= new_sign;
+      sign_wrow_r[n] <= (32'(ln4_slot_r) < NUM_SLOTS) ? slot_row_r[ln4_slot_r] : '0;
+      sign_wissue_r[n] <= (32'(ln4_slot_r) < NUM_SLOTS) ? slot_issue_r[ln4_slot_r] : '0;
     end
 
     // Reduce over the lanes after the register, off the adder path
@@ -580,7 +580,7 @@ module ym_cnu
       sign_bank_r <= '0;
     end else begin
       for (int n = 0; n < 2; n++) begin
-        if (sign_we[n]) sign_bank_r[sign_wrow[n]] <= 1'(n);
+        if (sign_we_r[n]) sign_bank_r[sign_wrow_r[n]] <= 1'(n);
       end
     end
   end
@@ -589,7 +589,7 @@ module ym_cnu
   // Both lanes never write signs of one row in the same cycle
   a_sign_rows :
   assert property (@(posedge i_clk) disable iff (rst)
-    sign_we[0] && sign_we[1] |-> (sign_wrow[0] != sign_wrow[1]));
+    sign_we_r[0] && sign_we_r[1] |-> (sign_wrow_r[0] != sign_wrow_r[1]));
   // The layers of a pair never start or end in the same cycle
   if (DUAL_ISSUE) begin : g_dual_checks
     a_first_apart :
