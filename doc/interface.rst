@@ -52,10 +52,12 @@ Parameter          Default   Meaning
                              one cycle. Results do not depend on it.
 ``HARQ_COMPAND``   1         Support the companded 5-bit HARQ format. With 0 a
                              descriptor with ``compand`` set is illegal.
+``DEC_CORES``      2         Number of decoder cores, 1 or 2. Results do not
+                             depend on it.
 =================  ========  ==================================================
 
-The all-out build sets ``DUAL_ISSUE`` and ``HARQ_COMPAND`` to 0. The
-``BUILD`` register reports the three values.
+The all-out build sets ``DEC_CORES`` to 1 and ``DUAL_ISSUE`` and
+``HARQ_COMPAND`` to 0. The ``BUILD`` register reports the four values.
 
 Ports of ym_top
 ---------------
@@ -200,41 +202,44 @@ offset within a register selects the whole register. Reads of unlisted
 offsets return 0, and writes to them or to read-only registers are ignored.
 Every response is OKAY.
 
-=========  ===================  ======  ============  =============================
-Offset     Name                 Access  Reset         Description
-=========  ===================  ======  ============  =============================
-0x000      ``ID``               RO      0x594D4C44    Block identifier ("YMLD").
-0x004      ``VERSION``          RO      0x00010000    Major 1 in bits 31:16, minor
-                                                      0 in bits 15:0.
-0x008      ``BUILD``            RO      build         Build parameters.
-0x010      ``CONTROL``          RW      0             Enable and soft reset.
-0x014      ``STATUS``           RO      0             Activity and sticky errors.
-0x020      ``DESC_BASE_LO``     RW      0             Descriptor ring base, bits
-                                                      31:6 (bits 5:0 read 0).
-0x024      ``DESC_BASE_HI``     RW      0             Descriptor ring base, bits
-                                                      63:32.
-0x028      ``DESC_SIZE``        RW      1             Descriptor ring entries.
-0x02C      ``DESC_PROD``        RW      0             Descriptor producer index.
-0x030      ``DESC_CONS``        RO      0             Descriptor fetch index.
-0x040      ``CMPL_BASE_LO``     RW      0             Completion ring base, bits
-                                                      31:8 (bits 7:0 read 0).
-0x044      ``CMPL_BASE_HI``     RW      0             Completion ring base, bits
-                                                      63:32.
-0x048      ``CMPL_SIZE``        RW      1             Completion ring entries.
-0x04C      ``CMPL_PROD``        RO      0             Completion producer index.
-0x050      ``CMPL_CONS``        RW      0             Completion consumer index.
-0x060      ``IRQ_STATUS``       W1C     0             Interrupt causes.
-0x064      ``IRQ_ENABLE``       RW      0             Interrupt cause enables.
-0x070      ``ERR_TAG``          WC      0             Packets dropped for a wrong
-                                                      tag.
-0x074      ``ERR_DESC``         WC      0             Completions with desc_err.
-0x078      ``ERR_LENGTH``       WC      0             Completions with len_err.
-0x07C      ``ERR_HARQ``         WC      0             Completions with harq_err.
-0x080      ``ERR_WRITE``        WC      0             Host write errors.
-0x090      ``PERF_BLOCKS``      WC      0             Code blocks decoded.
-0x094      ``PERF_ITERS``       WC      0             Iterations run.
-0x098      ``PERF_BUSY``        WC      0             Cycles with ``STATUS.BUSY``.
-=========  ===================  ======  ============  =============================
+=========  =======================  ======  ============  =============================
+Offset     Name                     Access  Reset         Description
+=========  =======================  ======  ============  =============================
+0x000      ``ID``                   RO      0x594D4C44    Block identifier ("YMLD").
+0x004      ``VERSION``              RO      0x00010000    Major 1 in bits 31:16, minor
+                                                          0 in bits 15:0.
+0x008      ``BUILD``                RO      build         Build parameters.
+0x010      ``CONTROL``              RW      0             Enable and soft reset.
+0x014      ``STATUS``               RO      0             Activity and sticky errors.
+0x020      ``DESC_BASE_LO``         RW      0             Descriptor ring base, bits
+                                                          31:6 (bits 5:0 read 0).
+0x024      ``DESC_BASE_HI``         RW      0             Descriptor ring base, bits
+                                                          63:32.
+0x028      ``DESC_SIZE``            RW      1             Descriptor ring entries.
+0x02C      ``DESC_PROD``            RW      0             Descriptor producer index.
+0x030      ``DESC_CONS``            RO      0             Descriptor fetch index.
+0x040      ``CMPL_BASE_LO``         RW      0             Completion ring base, bits
+                                                          31:8 (bits 7:0 read 0).
+0x044      ``CMPL_BASE_HI``         RW      0             Completion ring base, bits
+                                                          63:32.
+0x048      ``CMPL_SIZE``            RW      1             Completion ring entries.
+0x04C      ``CMPL_PROD``            RO      0             Completion producer index.
+0x050      ``CMPL_CONS``            RW      0             Completion consumer index.
+0x060      ``IRQ_STATUS``           W1C     0             Interrupt causes.
+0x064      ``IRQ_ENABLE``           RW      0             Interrupt cause enables.
+0x070      ``ERR_TAG``              WC      0             Packets dropped for a wrong
+                                                          tag.
+0x074      ``ERR_DESC``             WC      0             Completions with desc_err.
+0x078      ``ERR_LENGTH``           WC      0             Completions with len_err.
+0x07C      ``ERR_HARQ``             WC      0             Completions with harq_err.
+0x080      ``ERR_WRITE``            WC      0             Host write errors.
+0x090      ``PERF_BLOCKS``          WC      0             Code blocks decoded.
+0x094      ``PERF_ITERS``           WC      0             Iterations run.
+0x098      ``PERF_BUSY``            WC      0             Cycles with ``STATUS.BUSY``.
+0x0A0      ``PERF_CORE_BLOCKS0``    WC      0             Code blocks decoded by core 0.
+0x0A4      ``PERF_CORE_BLOCKS1``    WC      0             Code blocks decoded by core 1.
+                                                          Reads 0 with one core.
+=========  =======================  ======  ============  =============================
 
 RO registers ignore writes. A write with some strobes low changes only the
 bytes whose strobe is set. The register takes the written bytes merged with
@@ -255,6 +260,7 @@ Register           Bits     Field               Access  Description
 ``BUILD``          9:0      ``Z_MAX``           RO      Value of ``Z_MAX``.
 ``BUILD``          16       ``DUAL_ISSUE``      RO      Value of ``DUAL_ISSUE``.
 ``BUILD``          17       ``HARQ_COMPAND``    RO      Value of ``HARQ_COMPAND``.
+``BUILD``          21:20    ``DEC_CORES``       RO      Value of ``DEC_CORES``.
 ``CONTROL``        0        ``ENABLE``          RW      Descriptor fetch is allowed.
 ``CONTROL``        1        ``SOFT_RESET``      W1S     Writing 1 starts a soft
                                                         reset. Reads 1 until it
@@ -316,20 +322,23 @@ high through a soft reset while an enabled cause is pending.
 Counter events
 ~~~~~~~~~~~~~~
 
-==================  =====================================================================
-Counter             Increments by one
-==================  =====================================================================
-``ERR_TAG``         when the first beat of a packet is dropped for a tag mismatch
-``ERR_DESC``        when ``CMPL_PROD`` advances past a completion with desc_err
-``ERR_LENGTH``      when ``CMPL_PROD`` advances past a completion with len_err
-``ERR_HARQ``        when ``CMPL_PROD`` advances past a completion with harq_err
-``ERR_WRITE``       when ``CMPL_PROD`` advances past a completion with out_err or past
-                    one whose own write had an error response, by two when both hold
-``PERF_BLOCKS``     when the per-block status of a code block reaches the completion
-                    logic
-``PERF_ITERS``      as each iteration or pre-iteration of a code block ends
-``PERF_BUSY``       in every cycle with ``STATUS.BUSY`` set
-==================  =====================================================================
+======================  =====================================================================
+Counter                 Increments by one
+======================  =====================================================================
+``ERR_TAG``             when the first beat of a packet is dropped for a tag mismatch
+``ERR_DESC``            when ``CMPL_PROD`` advances past a completion with desc_err
+``ERR_LENGTH``          when ``CMPL_PROD`` advances past a completion with len_err
+``ERR_HARQ``            when ``CMPL_PROD`` advances past a completion with harq_err
+``ERR_WRITE``           when ``CMPL_PROD`` advances past a completion with out_err or past
+                        one whose own write had an error response, by two when both hold
+``PERF_BLOCKS``         when the per-block status of a code block reaches the completion
+                        logic
+``PERF_ITERS``          as each iteration or pre-iteration of a code block ends, by two when
+                        both cores end one in the same cycle
+``PERF_CORE_BLOCKS0``   when core 0 hands the result of a code block to the output unit
+``PERF_CORE_BLOCKS1``   when core 1 hands the result of a code block to the output unit
+``PERF_BUSY``           in every cycle with ``STATUS.BUSY`` set
+======================  =====================================================================
 
 ``ERR_WRITE`` counts a transport block once however many of its output
 bursts failed, and counts the completion write separately. A descriptor
@@ -857,6 +866,18 @@ Iteration count. The per-block status reports the iterations run,
 pre-iterations included, and crc_ok, the CRC check of the result. A block
 ends within ``pre_iter`` + ``max_iter`` iterations.
 
+Decoder cores
+~~~~~~~~~~~~~
+
+With ``DEC_CORES`` 2 two decoder cores share the code blocks, so two blocks
+can be decoded at the same time. Each block goes to the lower-numbered idle
+core, and ``PERF_CORE_BLOCKS0`` and ``PERF_CORE_BLOCKS1`` count the blocks
+of each core. Code blocks, output writes and completions are in descriptor
+order whichever core decodes a block. A core whose block is finished before
+an older block waits until the older block has been taken by the output
+unit. The decoded bits, the iteration count and crc_ok of a block do not
+depend on the core that decodes it or on the number of cores.
+
 Decoded output
 --------------
 
@@ -987,7 +1008,9 @@ set, so that no transmission is counted twice.
 
 Because every issued write burst already holds its data, the quiesce phase
 ends within the response latency of the memories and never waits on the
-pipeline. After the soft reset both rings are empty at index 0, and you
+pipeline. In particular a soft reset does not wait for code blocks in the
+decoder cores. A block that a core is still decoding, or whose result waits
+for the output unit, is dropped by the clear. After the soft reset both rings are empty at index 0, and you
 restart by writing descriptors from entry 0 and then ``DESC_PROD``.
 
 Concurrent requests
@@ -1007,6 +1030,8 @@ Concurrent requests
      - The clear applies and the event still counts, so the counter holds the events of that cycle (1, or 2 for ``ERR_WRITE`` when a completion with out_err also had a completion write error).
    * - AXI4-Lite read and write accepted in the same cycle, same or different address
      - Both are served. The read returns the value before the write.
+   * - W1C write of ``IRQ_STATUS`` accepted in the same cycle as a read of ``CMPL_PROD``
+     - The write clears only causes whose events the read shows. A completion that the read does not show leaves ``IRQ_STATUS.CMPL`` set.
    * - Read of a register in the cycle hardware updates it
      - The read returns the value before the update.
    * - ``CMPL_CONS`` write while a completion waits on a full ring
@@ -1025,6 +1050,8 @@ Concurrent requests
      - Arbitrated a whole burst at a time. Completions follow the completion rule.
    * - HARQ transactions of different transport blocks
      - The order is free unless they name the same buffer.
+   * - Both decoder cores finish a code block in the same cycle, or the later block finishes first
+     - The output unit takes the older block first. The other core holds its result until then, so output writes and completions stay in descriptor order.
 
 Performance
 -----------
@@ -1035,7 +1062,11 @@ Performance
 
    * - Condition
      - Target
-   * - BG1, Zc 384, E 9600, Qm 8, rv0 new data, 6 fixed iterations, back-to-back 8-block transport blocks, 120-cycle memory latency
+   * - BG1, Zc 384, E 9600, Qm 8, rv0 new data, 6 fixed iterations, back-to-back 8-block transport blocks, 120-cycle memory latency, ``DEC_CORES`` = 1
      - At most 704 cycles per code block (4 Gb/s of decoded bits at 333 MHz)
+   * - Same, ``DEC_CORES`` = 2
+     - At most 352 cycles per code block (8 Gb/s)
+   * - Same with 12 fixed iterations, ``DEC_CORES`` = 2 against 1
+     - At most 0.55 times the cycles per code block of one core
    * - BG1, every extension row active, ``DUAL_ISSUE`` = 0
      - At most 1.1 times the circulants issued plus 8 cycles per iteration

@@ -24,9 +24,10 @@ drain_word      ym_word_t            ym_rrec         ym_harq         8-bit soft 
 ch_blk          ym_blk_t             ym_harq         ym_chbuf        rx_map = stored OR received columns
 ch_word         ym_word_t            ym_harq         ym_chbuf        8-bit combined values
 harq_done       ym_tb_done_t         ym_harq         ym_front        err = HARQ read or write error
-dec_blk         ym_dec_blk_t         ym_chbuf        ym_dec          a loaded side with its block
-dec_res         ym_cb_result_t       ym_dec          ym_out          before the block's columns
-dec_col         see below            ym_dec          ym_out          Kb information columns in order
+dec_blk         ym_dec_blk_t         ym_chbuf        ym_dec          one per core, a side with its block
+dec_res         ym_cb_result_t       ym_dec          ym_out          one per core, before the columns
+dec_col         see below            ym_dec          ym_out          one per core, Kb columns in order
+order           core index           ym_chbuf        ym_out          push and full, one per dispatch
 cb_status       ym_cb_status_t       ym_out          ym_front        one per block, in order
 out_done        ym_tb_done_t         ym_out          ym_front        after every output write response
 ==============  ===================  ==============  ==============  =====================================
@@ -57,7 +58,7 @@ bank only in a cycle in which the fill does not read it.
 Channel-buffer read ports
 -------------------------
 
-ym_chbuf has two read ports for the decoder. Port 0 reads the kernel bank
+ym_chbuf has two read ports for each decoder core. Port 0 reads the kernel bank
 (CB columns 0 to 23 for BG1, 0 to 11 for BG2), port 1 the extension bank.
 Each has ``i_ch_rd<N>_en``, ``i_ch_rd<N>_side``, ``i_ch_rd<N>_col`` (CB
 column, 7 bits) and returns ``o_ch_rd<N>_data`` (Z_MAX by 6 bits, lane l at
@@ -90,6 +91,47 @@ so a quiesced pipeline can never stall a burst that has started.
 In the clear cycle ym_dec accepts no block on ``dec_blk`` and offers
 nothing on ``dec_res`` and ``dec_col``, so no transfer on these channels
 straddles the clear.
+
+ym_srst waits for the AXI masters only. A core that waits for an incomplete
+side or for ym_out never holds the soft reset off, and the clear resets
+every core together with the channel-buffer pool, both order queues and
+ym_out.
+
+Decoder cores
+-------------
+
+The default build has two decoder cores (``DEC_CORES`` 2), each a whole
+ym_dec in the generate loop ``g_core`` of ym_top, unchanged inside. The
+all-out build has one core and behaves as the single-core design with its
+ping-pong buffer. The front end up to ym_harq is shared and still delivers
+one code block at a time in descriptor order.
+
+ym_chbuf holds a pool of ``DEC_CORES`` + 1 sides, each with its own kernel
+bank, extension bank and side state machine. The loader fills the free
+side with the lowest index and appends that index to a load-order queue
+when the block's load starts. Only the side at the head of the queue is
+offered, so no block is dispatched ahead of an older one. With two cores
+the block goes to the lowest-numbered idle core (``o_busy`` low), and with
+one core it goes to core 0 as before. A core still sees two local slots
+on its 1-bit ``side`` ports and alternates them, and ym_chbuf maps each slot
+to a pool side. Each core selects its read data by a registered pool-side
+index of its own.
+
+The two banks of a side change hands separately. The kernel bank follows
+the loader until its last kernel column is written and then the owning
+core. The extension bank follows the loader until the side is complete. A
+core that takes a kernel-final side early therefore reads the kernel bank
+while the loader still writes the extension bank, and an assertion checks
+that the loader and a core never drive one bank in the same cycle.
+
+At every dispatch ym_chbuf pushes the core index into the dispatch-order
+FIFO of ym_out_sel, which has 2 ``DEC_CORES`` entries because a core holds
+at most one block in decoding and one in its hard-decision snapshot.
+ym_chbuf does not dispatch while the FIFO is full. ym_out takes the next
+block only from the core at the head of the FIFO and pops the entry at the
+block's last column, while the other core waits with its result. The head
+core depends on no other core, so ym_out always makes progress, and code
+blocks, completions and the transport-block CRC stay in descriptor order.
 
 Decoder
 -------

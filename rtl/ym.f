@@ -43,5 +43,6 @@ rtl/front/ym_harq.sv
 rtl/out/ym_crc_tb.sv
 rtl/out/ym_out_pack.sv
 rtl/out/ym_out_wr.sv
+rtl/out/ym_out_sel.sv
 rtl/out/ym_out.sv
 rtl/ym_top.sv

@@ -5,7 +5,8 @@ module ym_top
 #(
   parameter int unsigned Z_MAX = 384,
   parameter bit DUAL_ISSUE = 1'b1,
-  parameter bit HARQ_COMPAND = 1'b1
+  parameter bit HARQ_COMPAND = 1'b1,
+  parameter int unsigned DEC_CORES = 2
 ) (
   input  logic i_clk,
   input  logic i_rst_n,
@@ -109,6 +110,8 @@ module ym_top
   output logic o_irq
 );
 
+  localparam int unsigned CORE_W = (DEC_CORES > 1) ? $clog2(DEC_CORES) : 1;
+
   // Unit channels
   logic tb_ing_valid;
   logic tb_ing_ready;
@@ -149,30 +152,35 @@ module ym_top
   logic ch_word_valid;
   logic ch_word_ready;
   ym_word_t ch_word;
-  logic dec_blk_valid;
-  logic dec_blk_ready;
-  ym_dec_blk_t dec_blk;
-  logic dec_res_valid;
-  logic dec_res_ready;
-  ym_cb_result_t dec_res;
-  logic dec_col_valid;
-  logic dec_col_ready;
-  logic [Z_MAX-1:0] dec_col_data;
-  logic [4:0] dec_col_index;
-  logic dec_col_last;
 
-  // Channel-buffer read ports
-  logic ch_rd0_en;
-  logic ch_rd0_side;
-  logic [COL_W-1:0] ch_rd0_col;
-  logic [Z_MAX*CH_W-1:0] ch_rd0_data;
-  logic ch_rd1_en;
-  logic ch_rd1_side;
-  logic [COL_W-1:0] ch_rd1_col;
-  logic [Z_MAX*CH_W-1:0] ch_rd1_data;
-  logic dec_release;
-  logic dec_release_side;
-  logic [1:0] side_complete;
+  // Dispatch to the cores and their results
+  logic [DEC_CORES-1:0] dec_blk_valid;
+  logic [DEC_CORES-1:0] dec_blk_ready;
+  ym_dec_blk_t dec_blk[DEC_CORES];
+  logic [DEC_CORES-1:0] dec_res_valid;
+  logic [DEC_CORES-1:0] dec_res_ready;
+  ym_cb_result_t dec_res[DEC_CORES];
+  logic [DEC_CORES-1:0] dec_col_valid;
+  logic [DEC_CORES-1:0] dec_col_ready;
+  logic [Z_MAX-1:0] dec_col_data[DEC_CORES];
+  logic [4:0] dec_col_index[DEC_CORES];
+  logic [DEC_CORES-1:0] dec_col_last;
+  logic order_push;
+  logic [CORE_W-1:0] order_core;
+  logic order_full;
+
+  // Channel-buffer read ports, one pair per core
+  logic [DEC_CORES-1:0] ch_rd0_en;
+  logic [DEC_CORES-1:0] ch_rd0_side;
+  logic [COL_W-1:0] ch_rd0_col[DEC_CORES];
+  logic [Z_MAX*CH_W-1:0] ch_rd0_data[DEC_CORES];
+  logic [DEC_CORES-1:0] ch_rd1_en;
+  logic [DEC_CORES-1:0] ch_rd1_side;
+  logic [COL_W-1:0] ch_rd1_col[DEC_CORES];
+  logic [Z_MAX*CH_W-1:0] ch_rd1_data[DEC_CORES];
+  logic [DEC_CORES-1:0] dec_release;
+  logic [DEC_CORES-1:0] dec_release_side;
+  logic [1:0] side_complete[DEC_CORES];
 
   // Host write requests
   logic out_awvalid;
@@ -207,22 +215,29 @@ module ym_top
   logic out_axi_idle;
   logic axi_idle;
   logic tag_drop;
-  logic iter_done;
+  logic [DEC_CORES-1:0] iter_done;
+  logic [DEC_CORES-1:0] core_block;
 
-  // Decoder activity pulses, left for a performance monitor with no register yet
+  // Decoder activity, left for a performance monitor with no register yet
   /* verilator lint_off UNUSEDSIGNAL */
-  logic dec_busy;
-  logic dec_issue;
-  logic dec_stall;
+  logic [DEC_CORES-1:0] dec_busy;
+  logic [DEC_CORES-1:0] dec_issue;
+  logic [DEC_CORES-1:0] dec_stall;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Let the soft reset wait for the AXI masters only, never for a core, because a core can
+  // wait forever for a side that the quiesced intake no longer completes
   assign axi_idle = harq_axi_idle && out_axi_idle;
+
+  // Count the blocks each core hands to the output
+  assign core_block = dec_res_valid & dec_res_ready;
 
   // Descriptors, registers and completions
   ym_front #(
     .Z_MAX(Z_MAX),
     .DUAL_ISSUE(DUAL_ISSUE),
-    .HARQ_COMPAND(HARQ_COMPAND)
+    .HARQ_COMPAND(HARQ_COMPAND),
+    .DEC_CORES(DEC_CORES)
   ) u_front (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
@@ -296,6 +311,7 @@ module ym_top
     .i_cb_status(cb_status),
     .i_tag_drop(tag_drop),
     .i_perf_block(cb_status_valid && cb_status_ready),
+    .i_perf_core_block(core_block),
     .i_perf_iter(iter_done),
     .o_srst_quiesce(srst_quiesce),
     .o_srst_clear(srst_clear),
@@ -412,9 +428,10 @@ module ym_top
     .i_m_axi_harq_rlast(i_m_axi_harq_rlast)
   );
 
-  // Ping-pong channel buffer
+  // Channel-buffer pool and dispatch
   ym_chbuf #(
-    .Z_MAX(Z_MAX)
+    .Z_MAX(Z_MAX),
+    .DEC_CORES(DEC_CORES)
   ) u_chbuf (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
@@ -428,6 +445,9 @@ module ym_top
     .o_dec_blk_valid(dec_blk_valid),
     .i_dec_blk_ready(dec_blk_ready),
     .o_dec_blk(dec_blk),
+    .o_order_push(order_push),
+    .o_order_core(order_core),
+    .i_order_full(order_full),
     .i_ch_rd0_en(ch_rd0_en),
     .i_ch_rd0_side(ch_rd0_side),
     .i_ch_rd0_col(ch_rd0_col),
@@ -441,45 +461,48 @@ module ym_top
     .o_side_complete(side_complete)
   );
 
-  // Layered decoder
-  ym_dec #(
-    .Z_MAX(Z_MAX),
-    .DUAL_ISSUE(DUAL_ISSUE)
-  ) u_dec (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_srst_clear(srst_clear),
-    .i_dec_blk_valid(dec_blk_valid),
-    .o_dec_blk_ready(dec_blk_ready),
-    .i_dec_blk(dec_blk),
-    .o_ch_rd0_en(ch_rd0_en),
-    .o_ch_rd0_side(ch_rd0_side),
-    .o_ch_rd0_col(ch_rd0_col),
-    .i_ch_rd0_data(ch_rd0_data),
-    .o_ch_rd1_en(ch_rd1_en),
-    .o_ch_rd1_side(ch_rd1_side),
-    .o_ch_rd1_col(ch_rd1_col),
-    .i_ch_rd1_data(ch_rd1_data),
-    .i_side_complete(side_complete),
-    .o_dec_release(dec_release),
-    .o_dec_release_side(dec_release_side),
-    .o_dec_res_valid(dec_res_valid),
-    .i_dec_res_ready(dec_res_ready),
-    .o_dec_res(dec_res),
-    .o_dec_col_valid(dec_col_valid),
-    .i_dec_col_ready(dec_col_ready),
-    .o_dec_col_data(dec_col_data),
-    .o_dec_col_index(dec_col_index),
-    .o_dec_col_last(dec_col_last),
-    .o_busy(dec_busy),
-    .o_iter_done(iter_done),
-    .o_issue(dec_issue),
-    .o_stall(dec_stall)
-  );
+  // Decoder cores
+  for (genvar c = 0; c < DEC_CORES; c++) begin : g_core
+    ym_dec #(
+      .Z_MAX(Z_MAX),
+      .DUAL_ISSUE(DUAL_ISSUE)
+    ) u_dec (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_srst_clear(srst_clear),
+      .i_dec_blk_valid(dec_blk_valid[c]),
+      .o_dec_blk_ready(dec_blk_ready[c]),
+      .i_dec_blk(dec_blk[c]),
+      .o_ch_rd0_en(ch_rd0_en[c]),
+      .o_ch_rd0_side(ch_rd0_side[c]),
+      .o_ch_rd0_col(ch_rd0_col[c]),
+      .i_ch_rd0_data(ch_rd0_data[c]),
+      .o_ch_rd1_en(ch_rd1_en[c]),
+      .o_ch_rd1_side(ch_rd1_side[c]),
+      .o_ch_rd1_col(ch_rd1_col[c]),
+      .i_ch_rd1_data(ch_rd1_data[c]),
+      .i_side_complete(side_complete[c]),
+      .o_dec_release(dec_release[c]),
+      .o_dec_release_side(dec_release_side[c]),
+      .o_dec_res_valid(dec_res_valid[c]),
+      .i_dec_res_ready(dec_res_ready[c]),
+      .o_dec_res(dec_res[c]),
+      .o_dec_col_valid(dec_col_valid[c]),
+      .i_dec_col_ready(dec_col_ready[c]),
+      .o_dec_col_data(dec_col_data[c]),
+      .o_dec_col_index(dec_col_index[c]),
+      .o_dec_col_last(dec_col_last[c]),
+      .o_busy(dec_busy[c]),
+      .o_iter_done(iter_done[c]),
+      .o_issue(dec_issue[c]),
+      .o_stall(dec_stall[c])
+    );
+  end
 
   // Transport-block assembly and write-out
   ym_out #(
-    .Z_MAX(Z_MAX)
+    .Z_MAX(Z_MAX),
+    .DEC_CORES(DEC_CORES)
   ) u_out (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
@@ -497,6 +520,9 @@ module ym_top
     .i_dec_col_data(dec_col_data),
     .i_dec_col_index(dec_col_index),
     .i_dec_col_last(dec_col_last),
+    .i_order_push(order_push),
+    .i_order_core(order_core),
+    .o_order_full(order_full),
     .o_cb_status_valid(cb_status_valid),
     .i_cb_status_ready(cb_status_ready),
     .o_cb_status(cb_status),
@@ -521,6 +547,7 @@ module ym_top
   ym_host_wr_arb u_host_wr_arb (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
+    .i_srst_quiesce(srst_quiesce),
     .i_out_awvalid(out_awvalid),
     .o_out_awready(out_awready),
     .i_out_awaddr(out_awaddr),
@@ -564,5 +591,10 @@ module ym_top
     .i_m_axi_host_bid(i_m_axi_host_bid),
     .i_m_axi_host_bresp(i_m_axi_host_bresp)
   );
+
+`ifndef SYNTHESIS
+  a_one_dispatch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(dec_blk_valid & dec_blk_ready));
+`endif
 
 endmodule

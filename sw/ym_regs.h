@@ -31,6 +31,8 @@
 #define YM_REG_PERF_BLOCKS      0x090u
 #define YM_REG_PERF_ITERS       0x094u
 #define YM_REG_PERF_BUSY        0x098u
+#define YM_REG_PERF_CORE_BLOCKS(c)  (0x0A0u + 4u * (c))  /* c = 0 or 1 */
+#define YM_PERF_CORES           2u
 
 /* Constant register values */
 #define YM_ID_VALUE             0x594D4C44u
@@ -44,6 +46,8 @@
 #define YM_BUILD_Z_MAX_MASK          0x000003FFu
 #define YM_BUILD_DUAL_ISSUE          (1u << 16)
 #define YM_BUILD_HARQ_COMPAND        (1u << 17)
+#define YM_BUILD_DEC_CORES_SHIFT     20
+#define YM_BUILD_DEC_CORES_MASK      0x00300000u
 
 /* CONTROL fields */
 #define YM_CONTROL_ENABLE            (1u << 0)

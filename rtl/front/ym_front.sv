@@ -5,7 +5,8 @@ module ym_front
 #(
   parameter int unsigned Z_MAX = 384,
   parameter bit DUAL_ISSUE = 1'b1,
-  parameter bit HARQ_COMPAND = 1'b1
+  parameter bit HARQ_COMPAND = 1'b1,
+  parameter int unsigned DEC_CORES = 2
 ) (
   input  logic i_clk,
   input  logic i_rst_n,
@@ -91,7 +92,8 @@ module ym_front
   // Event pulses
   input  logic i_tag_drop,
   input  logic i_perf_block,
-  input  logic i_perf_iter,
+  input  logic [DEC_CORES-1:0] i_perf_core_block,
+  input  logic [DEC_CORES-1:0] i_perf_iter,
 
   // Soft reset
   output logic o_srst_quiesce,
@@ -151,7 +153,8 @@ module ym_front
   ym_regs #(
     .Z_MAX(Z_MAX),
     .DUAL_ISSUE(DUAL_ISSUE),
-    .HARQ_COMPAND(HARQ_COMPAND)
+    .HARQ_COMPAND(HARQ_COMPAND),
+    .DEC_CORES(DEC_CORES)
   ) u_regs (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
@@ -195,6 +198,7 @@ module ym_front
     .i_harq_err_event(harq_err_event),
     .i_out_err_event(out_err_event),
     .i_perf_block(i_perf_block),
+    .i_perf_core_block(i_perf_core_block),
     .i_perf_iter(i_perf_iter),
     .o_irq(o_irq)
   );

@@ -5,7 +5,8 @@ module ym_regs
 #(
   parameter int unsigned Z_MAX = 384,
   parameter bit DUAL_ISSUE = 1'b1,
-  parameter bit HARQ_COMPAND = 1'b1
+  parameter bit HARQ_COMPAND = 1'b1,
+  parameter int unsigned DEC_CORES = 2
 ) (
   input  logic i_clk,
   input  logic i_rst_n,
@@ -58,12 +59,13 @@ module ym_regs
   input  logic i_harq_err_event,
   input  logic i_out_err_event,
   input  logic i_perf_block,
-  input  logic i_perf_iter,
+  input  logic [DEC_CORES-1:0] i_perf_core_block,
+  input  logic [DEC_CORES-1:0] i_perf_iter,
 
   output logic o_irq
 );
 
-  localparam int unsigned NUM_COUNTERS = 8;
+  localparam int unsigned NUM_COUNTERS = 10;
   localparam int unsigned CNT_ERR_TAG = 0;
   localparam int unsigned CNT_ERR_DESC = 1;
   localparam int unsigned CNT_ERR_LENGTH = 2;
@@ -72,6 +74,9 @@ module ym_regs
   localparam int unsigned CNT_PERF_BLOCKS = 5;
   localparam int unsigned CNT_PERF_ITERS = 6;
   localparam int unsigned CNT_PERF_BUSY = 7;
+  localparam int unsigned CNT_PERF_CORE0 = 8;
+  localparam int unsigned CNT_PERF_CORE1 = 9;
+  localparam int unsigned MAX_CORES = 2;
   localparam logic [16:0] RING_MAX = 17'd65536;
 
   // Merge the strobed bytes of a write into an old value
@@ -95,6 +100,8 @@ module ym_regs
       CNT_ERR_WRITE: return REG_ERR_WRITE;
       CNT_PERF_BLOCKS: return REG_PERF_BLOCKS;
       CNT_PERF_ITERS: return REG_PERF_ITERS;
+      CNT_PERF_CORE0: return REG_PERF_CORE_BLOCKS;
+      CNT_PERF_CORE1: return REG_PERF_CORE_BLOCKS + AXIL_ADDR_W'(4);
       default: return REG_PERF_BUSY;
     endcase
   endfunction
@@ -115,6 +122,8 @@ module ym_regs
   logic [AXIL_DATA_W-1:0] w_data_r;
   logic [AXIL_DATA_W/8-1:0] w_strb_r;
   logic bvalid_r;
+  logic ar_pending_r;
+  logic [AXIL_ADDR_W-1:2] ar_addr_r;
   logic rvalid_r;
   logic [AXIL_DATA_W-1:0] rdata_r;
 
@@ -137,6 +146,7 @@ module ym_regs
   logic [IRQ_W-1:0] irq_set;
   logic [IRQ_W-1:0] irq_clear;
   logic [1:0] count_step [NUM_COUNTERS];
+  logic [MAX_CORES-1:0] core_block;
   logic [31:0] read_value;
 
   always_ff @(posedge i_clk) begin
@@ -190,6 +200,9 @@ module ym_regs
     if (do_write && waddr == REG_IRQ_STATUS && wstrb[0]) irq_clear = wdata[IRQ_W-1:0];
   end
 
+  // Widen the per-core pulses to the two counters of the register map
+  assign core_block = MAX_CORES'(i_perf_core_block);
+
   // Collect counter events
   always_comb begin
     count_step[CNT_ERR_TAG] = {1'b0, i_tag_drop};
@@ -198,8 +211,10 @@ module ym_regs
     count_step[CNT_ERR_HARQ] = {1'b0, i_harq_err_event};
     count_step[CNT_ERR_WRITE] = 2'(i_out_err_event) + 2'(i_cmpl_write_err);
     count_step[CNT_PERF_BLOCKS] = {1'b0, i_perf_block};
-    count_step[CNT_PERF_ITERS] = {1'b0, i_perf_iter};
+    count_step[CNT_PERF_ITERS] = 2'($countones(i_perf_iter));
     count_step[CNT_PERF_BUSY] = {1'b0, i_busy};
+    count_step[CNT_PERF_CORE0] = {1'b0, core_block[0]};
+    count_step[CNT_PERF_CORE1] = {1'b0, core_block[1]};
   end
 
   // Update the register file
@@ -276,7 +291,7 @@ module ym_regs
   always_comb begin
     read_value = '0;
     case ({
-      i_s_axil_araddr[AXIL_ADDR_W-1:2], 2'b00
+      ar_addr_r, 2'b00
     })
       REG_ID: read_value = ID_VALUE;
       REG_VERSION: read_value = VERSION_VALUE;
@@ -284,6 +299,7 @@ module ym_regs
         read_value[9:0] = 10'(Z_MAX);
         read_value[16] = DUAL_ISSUE;
         read_value[17] = HARQ_COMPAND;
+        read_value[21:20] = 2'(DEC_CORES);
       end
       REG_CONTROL: read_value = {30'd0, i_srst_active, enable_r};
       REG_STATUS: read_value = {28'd0, write_err_r, i_halted, i_srst_active, i_busy};
@@ -307,24 +323,30 @@ module ym_regs
       REG_PERF_BLOCKS: read_value = counter_r[CNT_PERF_BLOCKS];
       REG_PERF_ITERS: read_value = counter_r[CNT_PERF_ITERS];
       REG_PERF_BUSY: read_value = counter_r[CNT_PERF_BUSY];
+      REG_PERF_CORE_BLOCKS: read_value = counter_r[CNT_PERF_CORE0];
+      REG_PERF_CORE_BLOCKS + AXIL_ADDR_W'(4): read_value = counter_r[CNT_PERF_CORE1];
       default: ;
     endcase
   end
 
-  assign o_s_axil_arready = up_r && !rvalid_r;
+  // Sample a read one cycle after its address, the cycle in which a write taken together with it
+  // updates the registers. A W1C taken with a read then never clears an event the read missed.
+  assign o_s_axil_arready = up_r && !ar_pending_r && !rvalid_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      ar_pending_r <= 1'b0;
       rvalid_r <= 1'b0;
-    end else if (i_s_axil_arvalid && o_s_axil_arready) begin
-      rvalid_r <= 1'b1;
-    end else if (i_s_axil_rready) begin
-      rvalid_r <= 1'b0;
+    end else begin
+      ar_pending_r <= i_s_axil_arvalid && o_s_axil_arready;
+      if (ar_pending_r) rvalid_r <= 1'b1;
+      else if (i_s_axil_rready) rvalid_r <= 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_s_axil_arvalid && o_s_axil_arready) rdata_r <= read_value;
+    if (i_s_axil_arvalid && o_s_axil_arready) ar_addr_r <= i_s_axil_araddr[AXIL_ADDR_W-1:2];
+    if (ar_pending_r) rdata_r <= read_value;
   end
 
   assign o_s_axil_bvalid = bvalid_r;
@@ -354,6 +376,8 @@ module ym_regs
   a_no_write_in_srst :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_srst_active |-> !o_s_axil_awready && !o_s_axil_wready);
+  a_build_cores :
+  assert property (@(posedge i_clk) DEC_CORES inside {[1 : MAX_CORES]});
   a_irq_set_wins :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) |irq_set |=> (irq_status_r & $past(
       irq_set

@@ -3,7 +3,9 @@
 module ym_out
   import ym_pkg::*;
 #(
-  parameter int unsigned Z_MAX = 384
+  parameter int unsigned Z_MAX = 384,
+  parameter int unsigned DEC_CORES = 2,
+  localparam int unsigned CORE_W = (DEC_CORES > 1) ? $clog2(DEC_CORES) : 1
 ) (
   input  logic i_clk,
   input  logic i_rst_n,
@@ -18,15 +20,20 @@ module ym_out
   input  ym_tb_ctx_t i_tb_out,
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Decoded blocks: the result, then the information columns
-  input  logic i_dec_res_valid,
-  output logic o_dec_res_ready,
-  input  ym_cb_result_t i_dec_res,
-  input  logic i_dec_col_valid,
-  output logic o_dec_col_ready,
-  input  logic [Z_MAX-1:0] i_dec_col_data,
-  input  logic [4:0] i_dec_col_index,
-  input  logic i_dec_col_last,
+  // Decoded blocks, one channel per core: the result, then the information columns
+  input  logic [DEC_CORES-1:0] i_dec_res_valid,
+  output logic [DEC_CORES-1:0] o_dec_res_ready,
+  input  ym_cb_result_t i_dec_res [DEC_CORES],
+  input  logic [DEC_CORES-1:0] i_dec_col_valid,
+  output logic [DEC_CORES-1:0] o_dec_col_ready,
+  input  logic [Z_MAX-1:0] i_dec_col_data [DEC_CORES],
+  input  logic [4:0] i_dec_col_index [DEC_CORES],
+  input  logic [DEC_CORES-1:0] i_dec_col_last,
+
+  // Dispatch order from the channel buffer
+  input  logic i_order_push,
+  input  logic [CORE_W-1:0] i_order_core,
+  output logic o_order_full,
 
   // Per-block status and transport-block outcome
   output logic o_cb_status_valid,
@@ -112,6 +119,44 @@ module ym_out
   assign {tb_tag, tb_beat, tb_tbs, tb_desc_err, tb_num_cb, tb_kprime, tb_zc, tb_crc24} = tb_out;
   assign o_tb_out_ready = tb_fifo_ready && i_rst_n;
 
+  // Core at the head of the dispatch order
+  logic dec_res_valid;
+  logic dec_res_ready;
+  ym_cb_result_t dec_res;
+  logic dec_col_valid;
+  logic dec_col_ready;
+  logic [Z_MAX-1:0] dec_col_data;
+  logic [4:0] dec_col_index;
+  logic dec_col_last;
+
+  ym_out_sel #(
+    .Z_MAX(Z_MAX),
+    .DEC_CORES(DEC_CORES)
+  ) u_sel (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_clr(clr),
+    .i_order_push(i_order_push),
+    .i_order_core(i_order_core),
+    .o_order_full(o_order_full),
+    .i_dec_res_valid(i_dec_res_valid),
+    .o_dec_res_ready(o_dec_res_ready),
+    .i_dec_res(i_dec_res),
+    .i_dec_col_valid(i_dec_col_valid),
+    .o_dec_col_ready(o_dec_col_ready),
+    .i_dec_col_data(i_dec_col_data),
+    .i_dec_col_index(i_dec_col_index),
+    .i_dec_col_last(i_dec_col_last),
+    .o_res_valid(dec_res_valid),
+    .i_res_ready(dec_res_ready),
+    .o_res(dec_res),
+    .o_col_valid(dec_col_valid),
+    .i_col_ready(dec_col_ready),
+    .o_col_data(dec_col_data),
+    .o_col_index(dec_col_index),
+    .o_col_last(dec_col_last)
+  );
+
   // Block walk
   out_state_e state_r;
   logic [ZC_W-1:0] zc_r;
@@ -137,11 +182,11 @@ module ym_out
   assign start_take = (state_r == OUT_START) && tb_valid && rec_ready
                       && (tb_desc_err || crc_sel_ready);
   assign tb_pop = start_take;
-  assign res_take = (state_r == OUT_BLOCK) && i_dec_res_valid
+  assign res_take = (state_r == OUT_BLOCK) && dec_res_valid
                     && (!status_valid_r || i_cb_status_ready);
-  assign o_dec_res_ready = res_take;
-  assign col_take = (state_r == OUT_COLUMNS) && i_dec_col_valid && pack_ready;
-  assign o_dec_col_ready = col_take;
+  assign dec_res_ready = res_take;
+  assign col_take = (state_r == OUT_COLUMNS) && dec_col_valid && pack_ready;
+  assign dec_col_ready = col_take;
   assign flush_take = (state_r == OUT_FLUSH) && pack_ready;
 
   always_ff @(posedge i_clk) begin
@@ -161,7 +206,7 @@ module ym_out
         OUT_COLUMNS: begin
           if (col_take) begin
             col_r <= col_r + 1'b1;
-            if (i_dec_col_last) state_r <= last_blk_r ? OUT_FLUSH : OUT_BLOCK;
+            if (dec_col_last) state_r <= last_blk_r ? OUT_FLUSH : OUT_BLOCK;
           end
         end
         OUT_FLUSH: if (flush_take) state_r <= OUT_IDLE;
@@ -179,7 +224,7 @@ module ym_out
     end
     if (res_take) begin
       left_r <= blk_bits_r;
-      last_blk_r <= i_dec_res.ctx.cb_last;
+      last_blk_r <= dec_res.ctx.cb_last;
     end
     if (col_take) begin
       left_r <= left_r - BLK_BITS_W'(take_bits);
@@ -191,7 +236,7 @@ module ym_out
   always_comb begin
     for (int l = 0; l < Z_MAX; l++) lane_mask[l] = (ZC_W'(l) < take_bits);
   end
-  assign col_bits = i_dec_col_data & lane_mask;
+  assign col_bits = dec_col_data & lane_mask;
 
   // Per-block status
   always_ff @(posedge i_clk) begin
@@ -206,10 +251,10 @@ module ym_out
 
   always_ff @(posedge i_clk) begin
     if (res_take) begin
-      status_r.cb_idx <= i_dec_res.ctx.cb_idx;
-      status_r.cb_last <= i_dec_res.ctx.cb_last;
-      status_r.crc_ok <= i_dec_res.crc_ok;
-      status_r.iters <= i_dec_res.iters;
+      status_r.cb_idx <= dec_res.ctx.cb_idx;
+      status_r.cb_last <= dec_res.ctx.cb_last;
+      status_r.crc_ok <= dec_res.crc_ok;
+      status_r.iters <= dec_res.iters;
     end
   end
 
@@ -324,14 +369,14 @@ module ym_out
 `ifndef SYNTHESIS
   a_col_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || clr)
-    col_take && !clr |-> i_dec_col_index == col_r);
+    col_take && !clr |-> dec_col_index == col_r);
   a_col_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || clr)
-    col_take && i_dec_col_last && !clr
+    col_take && dec_col_last && !clr
       |-> (col_r == 5'(BG1_INFO_COLS - 1)) || (col_r == 5'(BG2_INFO_COLS - 1)));
   a_block_tag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || clr)
-    res_take && !clr |-> i_dec_res.ctx.tag == tag_r);
+    res_take && !clr |-> dec_res.ctx.tag == tag_r);
   a_crc_sel :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || clr)
     beat_valid && beat_ready && !clr |-> crc_sel_valid);
