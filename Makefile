@@ -16,6 +16,9 @@ UNIT_TBS := $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f))
 CASES := $(patsubst dv/tests/cases/%.yaml,%,$(wildcard dv/tests/cases/*.yaml))
 RESULTS := $(BUILD)/results
 
+# Parameters of the all-out build; the default build takes the top's defaults
+ALLOUT_PARAMS := DEC_CORES=1 DUAL_ISSUE=0 HARQ_COMPAND=0
+
 .PHONY: all lint test elab test-unit test-model test-top summary clean
 
 all: lint test elab
@@ -26,10 +29,10 @@ lint: format-check
 	@echo "lint: default build"
 	verilator --lint-only -Wall --top-module ym_top rtl/lint.vlt -f $(RTL_F) -f $(MODELS_F)
 	@echo "lint: all-out build"
-	verilator --lint-only -Wall --top-module ym_top -GDUAL_ISSUE=0 -GHARQ_COMPAND=0 rtl/lint.vlt -f $(RTL_F) -f $(MODELS_F)
+	verilator --lint-only -Wall --top-module ym_top $(addprefix -G,$(ALLOUT_PARAMS)) rtl/lint.vlt -f $(RTL_F) -f $(MODELS_F)
 	@echo "lint: slang, default and all-out builds"
 	slang --top ym_top -f $(RTL_F) -f $(MODELS_F)
-	slang --top ym_top -G DUAL_ISSUE=0 -G HARQ_COMPAND=0 -f $(RTL_F) -f $(MODELS_F)
+	slang --top ym_top $(addprefix -G ,$(ALLOUT_PARAMS)) -f $(RTL_F) -f $(MODELS_F)
 
 # Structural elaboration of the whole design
 elab:
@@ -37,7 +40,7 @@ elab:
 	@echo "elab: default build"
 	$(call elab_run,$(RTL_F),$(MODELS_F),$(BUILD)/elab/elab.log,)
 	@echo "elab: all-out build"
-	$(call elab_run,$(RTL_F),$(MODELS_F),$(BUILD)/elab/elab_allout.log,DUAL_ISSUE=0 HARQ_COMPAND=0)
+	$(call elab_run,$(RTL_F),$(MODELS_F),$(BUILD)/elab/elab_allout.log,$(ALLOUT_PARAMS))
 
 # Unit testbenches
 test-unit: $(addprefix $(RESULTS)/unit-,$(UNIT_TBS))
@@ -57,16 +60,32 @@ test-model:
 	@if $(PYTHON) -m pytest -q dv/model/tests rtl/gen 2>&1 | tee $(BUILD)/model-pytest.log | tail -n 5; \
 	  then echo pass > $(RESULTS)/model; else echo fail > $(RESULTS)/model; fi
 
-# Top-level cases against the reference model
-test-top: $(addprefix $(RESULTS)/top-,$(CASES))
+# Top-level cases against the reference model, each in the default and the all-out build.
+# A case whose builds key leaves a build out gets the result skip there.
+TOP_DEFAULT := $(addprefix $(RESULTS)/top-,$(CASES))
+TOP_ALLOUT := $(addprefix $(RESULTS)/top-allout-,$(CASES))
 
-$(RESULTS)/top-%: FORCE
-	@mkdir -p $(RESULTS) $(BUILD)/top/$*
-	@echo "top: $*"
-	@if $(PYTHON) dv/model/gen_case.py dv/tests/cases/$*.yaml $(BUILD)/top/$* > $(BUILD)/top/$*/gen.log 2>&1 \
-	  && ( $(call sim_run,dv/tb/files.f,ym_tb,$(BUILD)/top/$*/sim.log,$(call sim_random_state,ym_top) +case_dir=$(BUILD)/top/$* $$(cat $(BUILD)/top/$*/sim_args 2>/dev/null)) ) \
-	  && grep -q "PASS $*" $(BUILD)/top/$*/sim.log; \
-	  then echo pass > $@; else echo fail > $@; fi
+test-top: $(TOP_DEFAULT) $(TOP_ALLOUT)
+
+# Generate and run one case: $(call top_case,CASE,BUILD_NAME,RUN_NAME,SIMULATOR_PARAMETERS)
+define top_case
+@mkdir -p $(RESULTS) $(BUILD)/top/$(3)
+@echo "top: $(3)"
+@rm -f $(BUILD)/top/$(3)/skipped
+@if ! $(PYTHON) dv/model/gen_case.py --build $(2) dv/tests/cases/$(1).yaml $(BUILD)/top/$(3) \
+     > $(BUILD)/top/$(3)/gen.log 2>&1; then echo fail > $@; \
+  elif [ -f $(BUILD)/top/$(3)/skipped ]; then echo skip > $@; \
+  elif ( $(call sim_run,dv/tb/files.f,ym_tb,$(BUILD)/top/$(3)/sim.log,$(call sim_random_state,ym_top) \
+         $(foreach p,$(4),-G $(p)) +case_dir=$(BUILD)/top/$(3) $$(cat $(BUILD)/top/$(3)/sim_args 2>/dev/null)) ) \
+       && grep -q "^PASS $(3)$$" $(BUILD)/top/$(3)/sim.log; then echo pass > $@; \
+  else echo fail > $@; fi
+endef
+
+$(TOP_DEFAULT): $(RESULTS)/top-%: FORCE
+	$(call top_case,$*,default,$*,)
+
+$(TOP_ALLOUT): $(RESULTS)/top-allout-%: FORCE
+	$(call top_case,$*,allout,allout-$*,$(ALLOUT_PARAMS))
 
 test:
 	@$(MAKE) --no-print-directory -j$(JOBS) test-model test-unit test-top
@@ -74,14 +93,16 @@ test:
 
 # Count results; a failure listed as a known issue does not fail the run
 summary:
-	@pass=0; fail=0; known=0; \
+	@pass=0; fail=0; known=0; skipped=0; \
 	for r in $(RESULTS)/*; do \
 	  name=$$(basename $$r); \
 	  if [ "$$(cat $$r)" = pass ]; then pass=$$((pass+1)); \
+	  elif [ "$$(cat $$r)" = skip ]; then skipped=$$((skipped+1)); \
 	  elif grep -qx "$$name" dv/known_failures.txt 2>/dev/null; then known=$$((known+1)); echo "known failure: $$name"; \
 	  else fail=$$((fail+1)); echo "FAILED: $$name"; fi; \
 	done; \
 	echo "known failures (listed in README): $$known"; \
+	echo "top-level runs skipped by build: $$skipped"; \
 	echo "test: $$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ]
 

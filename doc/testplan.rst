@@ -332,6 +332,33 @@ completion is written before the TLAST of its job's packet.
        cycles. Completions wait, the stream backs up, the ring wraps and
        nothing is lost.
      - passes
+   * - ``top-ring_wrap_doorbell``, ``top-ring_wrap_backpressure``
+     - Fourteen jobs through a descriptor ring of 4 entries and a completion
+       ring of 3. Each descriptor is written into its entry once
+       ``DESC_CONS`` has passed the entry, and each job gets its own
+       ``DESC_PROD`` write, alternately while a descriptor read is open and
+       while none is. The case fails unless both happen. The second case
+       runs sixteen jobs through rings of 2 entries with the memories
+       holding every ready low in 80 percent of the cycles.
+     - passes
+   * - ``top-srst_fetch``, ``top-srst_output``, ``top-srst_completion``
+     - A soft reset while the descriptor read, the first of two output
+       bursts or the completion write of the last submitted job is open,
+       after the jobs before it have completed. The case fails unless that
+       burst is open when the slave takes the ``CONTROL`` write. A
+       ``DESC_PROD`` write offered during the reset is taken when it ends
+       and starts the new jobs from entry 0, whose first LLR beat is
+       already offered. The job cut in its fetch never starts, the job cut
+       in its output gets no completion, and the job whose completion write
+       was open leaves its entry and output in memory.
+     - passes
+   * - ``top-irq_w1c_race``
+     - A W1C of ``IRQ_STATUS.CMPL`` and a read of ``CMPL_PROD`` offered
+       together at one of eight cycles around the response of each
+       completion write, which the testbench finds in the host memory's
+       response queue. When the slave takes both in one cycle, a completion
+       that the read does not show must leave ``IRQ_STATUS.CMPL`` set.
+     - passes
    * - ``top-hard_reset_mid_traffic``
      - ``i_rst_n`` asserted in mid-traffic while both masters have a burst
        open, with the memory and stream models reset alongside. Every valid
@@ -389,6 +416,40 @@ completion is written before the TLAST of its job's packet.
        bit-exact against the same reference, with at least one pair issued.
        Every top-level case runs in the default build, which has dual issue.
      - passes
+   * - ``top-cores_out_of_order``
+     - Transport blocks in which a block runs to ``max_iter`` on noisy input
+       while the next blocks, error-free, pass in their first iteration on
+       the other core and wait for it, in both graphs, with HARQ, offset
+       min-sum and 12 iterations in some. The noise is set per block.
+     - passes
+   * - ``top-cores_mixed_traffic``
+     - Eighteen back-to-back jobs alternating BG1 and BG2 at Zc 2, 15, 28,
+       208, 320 and 384, single-block and multi-block, HARQ on and off with
+       retransmissions, with an illegal Qm, a zero ``max_iter``, a short, a
+       long and a wrong-tag packet among them, under 30 percent stream gaps,
+       20 percent backpressure and latencies of 1 to 150 cycles.
+     - passes
+   * - ``top-cores_early_start_slow``, ``top-cores_early_start_gaps``
+     - The same kernel-final jobs and seed with a 70 percent stream gap and
+       slow memories, and with random gaps, backpressure and latency, so the
+       results cannot depend on timing. Blocks pass in a pre-iteration on
+       one core while the other core still decodes an older block, one and
+       two blocks per transport block, HARQ with chase combining.
+     - passes
+   * - ``top-cores_fifo_full``
+     - Host writes whose address and data readies are held low in 98 percent
+       of the cycles, so that decoded blocks back up: both cores wait at
+       their outputs and every channel-buffer side holds a block. A noisy
+       block runs to ``max_iter`` among error-free ones.
+     - fails in the all-out build
+   * - ``top-cores_srst_kernel_only``
+     - Review case DR-15, default build only: the testbench holds the soft
+       reset request until one core decodes a kernel-only side, whose
+       extension columns are never sent, while the other core holds a
+       decoded block that the host writes (held low in 99 percent of the
+       cycles) cannot take yet. The reset must end, start no new burst while
+       it is in progress, and the jobs after it must decode.
+     - fails
 
 Several planned checks have no case of their own and are covered as
 follows, each with the status of the tests named.
@@ -421,8 +482,9 @@ follows, each with the status of the tests named.
      - passes
    * - Ring wrap
      - Both rings wrap many times in ``unit-ym_front`` (descriptor ring of
-       64, completion ring of 5), and the completion ring wraps in
-       ``top-cmpl_ring_full``.
+       64, completion ring of 5), and several times end to end in
+       ``top-ring_wrap_doorbell`` and ``top-ring_wrap_backpressure``. The
+       completion ring also wraps in ``top-cmpl_ring_full``.
      - passes
    * - Largest C
      - C = 152 with every per-block status byte in ``unit-ym_front``, a
@@ -436,20 +498,23 @@ follows, each with the status of the tests named.
      - Reset values, read-only and unlisted offsets, ``BUILD``, byte
        strobes, W1C and WC behaviour, ring sizes and indices out of range,
        a W1C in the cycle of a set, a counter write in the cycle of an
-       increment and ``o_irq`` in ``unit-ym_front``. A read and a write in
+       increment and ``o_irq`` in ``unit-ym_front``. A W1C aimed at the
+       cycle of a completion's set at the ports in ``top-irq_w1c_race``. A read and a write in
        the same cycle, ``ID``, ``VERSION``, ``BUILD`` and the configuration
        read-back, and the ``o_irq`` level rule at the ports in every
        top-level case.
      - passes
    * - Doorbell during fetch and during soft reset
      - ``DESC_PROD`` writes while descriptor reads are outstanding in
-       ``unit-ym_front`` and in the formal job ``ym_front_order``. Review
-       case DR-14, a write during a soft reset held off until it ends and
-       landing on the cleared indices, in ``unit-ym_front``.
+       ``unit-ym_front``, ``top-ring_wrap_doorbell`` and the formal job
+       ``ym_front_order``. Review case DR-14, a write during a soft reset
+       held off until it ends and landing on the cleared indices, in
+       ``unit-ym_front`` and the ``top-srst_*`` cases.
      - passes
    * - Soft reset with bursts in flight
-     - ``top-dr13_srst_cmpl_full``, ``top-dr4_srst_harq_writeback``, and the
-       soft-reset phases of ``unit-ym_out`` and ``unit-ym_harq``.
+     - ``top-dr13_srst_cmpl_full``, ``top-dr4_srst_harq_writeback``,
+       ``top-srst_fetch``, ``top-srst_output``, ``top-srst_completion``, and
+       the soft-reset phases of ``unit-ym_out`` and ``unit-ym_harq``.
      - passes
    * - Soft reset while idle
      - ``unit-ym_front``, and the ring indices, ``ENABLE`` and the
@@ -460,8 +525,10 @@ follows, each with the status of the tests named.
      - ``top-hard_reset_mid_traffic`` and every other top-level case after
        its first reset, and the first-cycle jobs of ``unit-ym_harq``,
        ``unit-ym_out`` and ``unit-ym_shift``. After a soft reset, the write
-       offered during the reset in ``top-dr3_srst_mid_packet`` and in
-       ``unit-ym_front``, taken as soon as the reset ends.
+       offered during the reset in every soft-reset case and in
+       ``unit-ym_front``, taken as soon as the reset ends. In the
+       ``top-srst_*`` cases that write is ``DESC_PROD``, which starts the
+       new jobs.
      - passes
 
 Performance runs
@@ -498,6 +565,13 @@ target fails its test.
        ports as the latency with early termination off at ``max_iter`` 2
        against 1. It saves 353 cycles against an iteration of 309 in BG1
        and 263 against 219 in BG2.
+     - passes
+   * - ``top-throughput_iter12``
+     - The throughput condition with 12 fixed iterations, where the decoders
+       limit the rate. The cycles per block of the default build must be at
+       most 0.55 times those of the all-out build, which
+       ``dv/perf_ratio.py`` checks from the two logs. It measures 542 against
+       1008 cycles, a ratio of 0.538.
      - passes
 
 Random tests
@@ -551,8 +625,11 @@ tests ``unit-ym_front_small`` and ``unit-ym_harq`` in Verilator.
        Bins not reached.
      - passes
 
-Every bin is a covergroup bin of ``ym_tb_cover``, which is instantiated in
-the top-level testbench and sampled in both simulators. Job fields come from
+Every bin is a covergroup bin of ``ym_tb_cover`` or ``ym_tb_cover_cores``,
+which are instantiated in the top-level testbench and sampled in both
+simulators. The second one probes only the ports of the cores and of
+ym_out and the side states of the channel buffer, in a loop over the built
+cores, so that it also builds with one core. Job fields come from
 the descriptor beats at the host port, bursts, errors, resets and stalls
 from the ports of ``ym_top``. The block-level facts (lifting size, k0, E,
 kernel_final, active rows, iteration count) and the events inside the
@@ -570,7 +647,8 @@ merged coverage data.
      - Bins
      - Covergroup
    * - Lifting size
-     - Every Zc of the default build, crossed with the graph
+     - Every Zc of the default build in each graph, but for the five BG2
+       sizes under Bins left out
      - ``cg_lifting``
    * - Modulation
      - Qm 1, 2, 4, 6, 8 crossed with Nl 1 to 4
@@ -629,6 +707,18 @@ merged coverage data.
      - Ready low on every channel of every port for 1 and for 4 or more
        cycles
      - ``cg_backpressure``
+   * - Decoder cores
+     - Per core: a block decoded, a block that ends while the other core
+       still decodes an older one, early start (a kernel-bank read of a side
+       still loading) and a decoded block waiting because the other core
+       holds the oldest one
+     - ``cg_cores``
+   * - Dispatch
+     - Dispatch-order FIFO full, every channel-buffer side in use, both
+       cores decoding, both cores holding a decoded block, soft reset
+       requested while one core decodes a kernel-only side and the other
+       holds a decoded block
+     - ``cg_dispatch``
 
 Bins not reached
 ~~~~~~~~~~~~~~~~
@@ -636,6 +726,27 @@ Bins not reached
 A bin that no run reaches fails ``make coverage`` unless it is listed here
 with its reason. A name may end in ``*`` to cover a group of bins, and a
 line that no longer matches a missed bin fails the run too.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Bin
+     - Reason
+   * - ``cg_registers.cp_event.counter_write_meets_step``
+     - The top-level testbench writes no counter. ``unit-ym_front`` writes a
+       counter in the cycle of an increment.
+   * - ``cg_backpressure.channel_by_cycles.reg_ar_x_many``
+     - The register driver offers a read address only after the data of
+       its previous read, and the slave holds ARREADY low only while a read
+       response waits, so an offered address never waits 4 cycles.
+
+Bins left out
+~~~~~~~~~~~~~
+
+Bins that no legal stimulus can reach are ignore bins of their cover
+groups. Each is listed here with its reason, and ``make coverage`` fails on
+an ignore bin that is not listed and on a line that matches none.
 
 .. list-table::
    :header-rows: 1
@@ -652,44 +763,11 @@ line that no longer matches a missed bin fails the run too.
        ``unit-ym_dec`` run them in both graphs.
    * - ``cg_lifting.zc_by_graph.zc_13_x_bg2``
      - As for Zc 2, 3, 5 and 9 in BG2.
-   * - ``cg_registers.cp_event.w1c_meets_set``
-     - In interrupt mode the testbench writes ``IRQ_STATUS`` back after it
-       reads it, and whether a completion sets its cause in the cycle of
-       that write depends on the timing of the whole case. No case places it
-       there on purpose. ``unit-ym_front`` writes a W1C in the cycle of a
-       set.
-   * - ``cg_registers.cp_event.counter_write_meets_step``
-     - The top-level testbench writes no counter. ``unit-ym_front`` writes a
-       counter in the cycle of an increment.
-   * - ``cg_rings.cp_event.desc_wrap``
-     - The top-level testbench submits fewer jobs than the descriptor ring
-       holds. The ring wraps in ``unit-ym_front``.
-   * - ``cg_rings.cp_event.doorbell_in_fetch``
-     - The top-level testbench writes ``DESC_PROD`` once, or after each
-       completion with ``serial`` 1. ``unit-ym_front`` and the formal job
-       ``ym_front_order`` cover a doorbell during a fetch.
-   * - ``cg_soft_reset.cp_phase.fetch``
-     - The top-level soft resets hit in mid-packet and during HARQ
-       traffic. ``unit-ym_front`` places soft resets at random times.
-   * - ``cg_soft_reset.cp_phase.output_write``
-     - As for the fetch phase. ``unit-ym_out`` resets with output writes in
-       flight.
-   * - ``cg_soft_reset.cp_phase.completion``
-     - As for the fetch phase. ``unit-ym_out`` resets with completion writes
-       in flight.
-   * - ``cg_backpressure.*host_[br]*``
-     - RREADY and BREADY are outputs of the design, which never lowered them
-       while a response was offered in any run.
-   * - ``cg_backpressure.*harq_[br]*``
-     - As for the host port.
-   * - ``cg_backpressure.channel_by_cycles.h*_a[rw]_x_many``
-     - Every case runs the memory models at 10 percent backpressure, drawn
-       per cycle, so an address channel is seldom held for 4 cycles.
-   * - ``cg_backpressure.channel_by_cycles.reg_[br]_x_many``
-     - The register driver raises BREADY and RREADY within 3 cycles.
-   * - ``cg_backpressure.channel_by_cycles.reg_ar_x_many``
-     - The register slave holds ARREADY low only while its read response
-       waits, which the driver ends within 3 cycles.
+   * - ``cg_backpressure.cp_channel.host_[br]``
+     - RREADY and BREADY are outputs of the host master, which never
+       lowered them while a response was offered in any run.
+   * - ``cg_backpressure.cp_channel.harq_[br]``
+     - As for the host master.
 
 Formal properties
 -----------------

@@ -1,4 +1,4 @@
-# Line, branch and cover-bin coverage in Verilator
+# Line, branch and cover-bin coverage in Verilator, on the default build
 
 COV_MK := $(lastword $(MAKEFILE_LIST))
 
@@ -77,7 +77,7 @@ $(COV_DIR)/obj-%/Vcov: $(COV_DIR)/obj-%/Vcov.mk
 $(COV_DIR)/top/%.gen: dv/tests/cases/%.yaml $(COV_MODEL)
 	@rm -rf $(COV_DIR)/top/$*
 	@mkdir -p $(COV_DIR)/top/$*
-	@if $(PYTHON) dv/model/gen_case.py $< $(COV_DIR)/top/$* > $(COV_DIR)/top/$*.gen.log 2>&1; \
+	@if $(PYTHON) dv/model/gen_case.py --build default $< $(COV_DIR)/top/$* > $(COV_DIR)/top/$*.gen.log 2>&1; \
 	  then echo ok > $@; else echo fail > $@; fi
 
 # Run one case; its coverage counts whatever the result

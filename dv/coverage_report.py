@@ -17,7 +17,7 @@ KINDS = ("line", "branch", "all")
 
 
 def top_cases(case_dir):
-    """Names of the top-level cases without a long: 1 key."""
+    """Names of the top-level cases without a long: 1 key that run in the default build."""
     names = []
     for entry in sorted(os.listdir(case_dir)):
         if not entry.endswith(".yaml"):
@@ -26,6 +26,8 @@ def top_cases(case_dir):
             spec = yaml.safe_load(handle) or {}
         config = spec.get("config") or {}
         if str(spec.get("long", 0)) == "1" or str(config.get("long", 0)) == "1":
+            continue
+        if "default" not in (spec.get("builds") or ["default"]):
             continue
         names.append(entry[: -len(".yaml")])
     return names
@@ -336,29 +338,49 @@ def read_cover_plan(path):
         for name in row[2].split(","):
             groups.add(literal(name, f"{path} cover point '{row[0]}'"))
 
-    exclusions = []
-    rows = list_table(testplan_section(path, "Bins not reached"), "Bin",
-                      f"{path} Bins not reached")
-    for row in rows[1:]:
-        if len(row) != 2:
-            raise ValueError(f"{path}: row '{row[0]}' of Bins not reached needs two cells")
-        pattern = literal(row[0], f"{path} Bins not reached")
-        if len(row[1].split()) < 3:
-            raise ValueError(f"{path}: bin {pattern} needs a written reason")
-        exclusions.append([pattern, row[1], 0])
-    return groups, exclusions
+    def listed(title):
+        entries = []
+        rows = list_table(testplan_section(path, title), "Bin", f"{path} {title}")
+        for row in rows[1:]:
+            if len(row) != 2:
+                raise ValueError(f"{path}: row '{row[0]}' of {title} needs two cells")
+            pattern = literal(row[0], f"{path} {title}")
+            if len(row[1].split()) < 3:
+                raise ValueError(f"{path}: bin {pattern} needs a written reason")
+            entries.append([pattern, row[1], 0])
+        return entries
+
+    return groups, listed("Bins not reached"), listed("Bins left out")
 
 
 def check_bins(points, plan_path, out_dir):
     """Count covergroup bins; a bin never hit must be listed with its reason."""
-    groups, exclusions = read_cover_plan(plan_path)
+    groups, exclusions, left_out = read_cover_plan(plan_path)
     bins = collections.Counter()
+    ignored = set()
     for fields, count in points:
         if fields.get("t") == "covergroup":
             if "h" not in fields:
                 raise ValueError(f"covergroup point without a name: {fields}")
+            if fields.get("bin_type") in ("ignore", "illegal"):
+                ignored.add(fields["h"])
+                continue
             bins[fields["h"]] += count
     errors = []
+
+    # Bins that the cover groups leave out must be the ones the test plan gives reasons for
+    for name in sorted(ignored):
+        for entry in left_out:
+            if fnmatch.fnmatchcase(name, entry[0]):
+                entry[2] += 1
+                break
+        else:
+            errors.append(f"bin {name} is left out of its cover group but not listed in the test plan")
+    for pattern, _, used in left_out:
+        if not used:
+            errors.append(f"bin {pattern} is listed as left out but its cover group has no such bin")
+        else:
+            print(f"coverage: left out of the cover groups: {pattern} ({used} bins)")
     seen_groups = {name.split(".", 1)[0] for name in bins}
     for group in sorted(groups - seen_groups):
         errors.append(f"covergroup {group} of the test plan has no bin in the coverage data")
@@ -390,7 +412,7 @@ def check_bins(points, plan_path, out_dir):
     with open(os.path.join(out_dir, "bins.txt"), "w") as handle:
         for name in sorted(bins):
             handle.write(f"{bins[name]:>10}  {name}\n")
-    return len(bins), hit, len(excused), errors
+    return len(bins), hit, len(excused), len(ignored), errors
 
 
 def run_table(status_dir):
@@ -461,14 +483,16 @@ def main():
 
     # Cover bins of the testbench against the test plan
     try:
-        bin_total, bin_hit, bin_listed, bin_errors = check_bins(points, args.testplan, args.out)
+        bin_total, bin_hit, bin_listed, bin_left_out, bin_errors = check_bins(
+            points, args.testplan, args.out)
     except (OSError, ValueError) as error:
         print(f"coverage: cover bins: {error}")
         return 1
     for error in bin_errors:
         print(f"coverage: cover bins: {error}")
     print(f"coverage: bins {bin_hit} of {bin_total} hit, {bin_listed} not hit and listed "
-          f"in the test plan (counts in {os.path.join(args.out, 'bins.txt')})")
+          f"in the test plan, {bin_left_out} left out of their cover groups "
+          f"(counts in {os.path.join(args.out, 'bins.txt')})")
     if not bin_total:
         print("coverage: no covergroup bin found")
         return 1

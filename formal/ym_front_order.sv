@@ -3,7 +3,8 @@
 module ym_front_order
   import ym_pkg::*;
 #(
-  parameter int unsigned Z_MAX = 16
+  parameter int unsigned Z_MAX = 16,
+  parameter int unsigned DEC_CORES = 2
 ) (
   input  logic i_clk,
   input  logic i_rst_n,
@@ -46,7 +47,8 @@ module ym_front_order
 
   input  logic i_tag_drop,
   input  logic i_perf_block,
-  input  logic i_perf_iter,
+  input  logic [DEC_CORES-1:0] i_perf_core_block,
+  input  logic [DEC_CORES-1:0] i_perf_iter,
   input  logic i_axi_idle,
 
   // Tag that marks the watched descriptor, and the choice of which one it is
@@ -108,7 +110,8 @@ module ym_front_order
   ym_front #(
     .Z_MAX(Z_MAX),
     .DUAL_ISSUE(1'b1),
-    .HARQ_COMPAND(1'b1)
+    .HARQ_COMPAND(1'b1),
+    .DEC_CORES(DEC_CORES)
   ) u_dut (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
@@ -182,6 +185,7 @@ module ym_front_order
     .i_cb_status(i_cb_status),
     .i_tag_drop(i_tag_drop),
     .i_perf_block(i_perf_block),
+    .i_perf_core_block(i_perf_core_block),
     .i_perf_iter(i_perf_iter),
     .o_srst_quiesce(srst_quiesce),
     .o_srst_clear(srst_clear),
@@ -229,6 +233,8 @@ module ym_front_order
   assume property (@(posedge i_clk) !i_m_axi_host_rvalid
     || (ar_open_r != '0 && i_m_axi_host_rid == HOST_ID_DESC && i_m_axi_host_rlast));
   assume property (@(posedge i_clk) !i_cmpl_bvalid || aw_open_r != '0);
+  // The host write arbiter grants no address in the quiesce phase of a soft reset
+  assume property (@(posedge i_clk) !(srst_quiesce && i_cmpl_awready));
 
   // Units: each reports a transport block only after taking its record
   logic [ENV_W-1:0] ing_open_r;
@@ -394,7 +400,7 @@ module ym_front_order
   a_srst_drained :
   assert property (@(posedge i_clk) !armed_r
     || 2'(u_dut.u_srst.state_r) != SRST_CLEAR
-    || (u_dut.u_fetch.pending_r == '0 && !arvalid && u_dut.u_cmpl.writes_r == '0 && !cmpl_awvalid));
+    || (u_dut.u_fetch.pending_r == '0 && !arvalid && aw_open_r == '0));
 
 
   // Reachability of the watched completion behind another one

@@ -55,14 +55,21 @@ def main():
     parser.add_argument("--count", type=int, required=True)
     parser.add_argument("--seed", default="yuma")
     parser.add_argument("--control", type=int, help="how many of the lines come from control logic")
-    parser.add_argument("files", nargs="+")
+    parser.add_argument("files", nargs="+", help="FILE or FILE:FIRST-LAST")
     args = parser.parse_args()
 
     # List candidate lines, split into control and data lines
     candidates = {"control": [], "data": []}
-    for name in args.files:
+    for spec in args.files:
+        # Take FILE or FILE:FIRST-LAST to draw from a line range only
+        name, _, span = spec.partition(":")
+        first, _, last = span.partition("-")
+        first = int(first) if first else 1
+        last = int(last) if last else None
         checks = False
         for number, line in enumerate(Path(name).read_text().splitlines(), start=1):
+            if number < first or (last is not None and number > last):
+                continue
             # Skip the assertion section of a module
             if line.strip().startswith("`ifndef SYNTHESIS"):
                 checks = True

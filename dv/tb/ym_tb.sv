@@ -6,12 +6,15 @@ module ym_tb
 #(
   parameter int unsigned Z_MAX = 384,
   parameter bit DUAL_ISSUE = 1'b1,
-  parameter bit HARQ_COMPAND = 1'b1
+  parameter bit HARQ_COMPAND = 1'b1,
+  parameter int unsigned DEC_CORES = 2
 );
   timeunit 1ns; timeprecision 1ps;
 
-  localparam int unsigned PERF_TARGET = 704;
+  localparam int unsigned PERF_TARGET = (DEC_CORES > 1) ? 352 : 704;
   localparam int unsigned SHOW_MISMATCHES = 5;
+  localparam longint unsigned KERNEL_ONLY_WAIT = 50_000;
+  localparam int RACE_OFFSETS = 8;
 
   logic i_clk;
   logic i_rst_n;
@@ -115,7 +118,8 @@ module ym_tb
   ym_top #(
     .Z_MAX(Z_MAX),
     .DUAL_ISSUE(DUAL_ISSUE),
-    .HARQ_COMPAND(HARQ_COMPAND)
+    .HARQ_COMPAND(HARQ_COMPAND),
+    .DEC_CORES(DEC_CORES)
   ) u_dut (
     .*
   );
@@ -125,7 +129,14 @@ module ym_tb
     .*
   );
 
-  ym_tb_cover u_cover (.*);
+  ym_tb_cover #(.DEC_CORES(DEC_CORES)) u_cover (.*);
+
+  ym_tb_cover_cores #(
+    .DEC_CORES(DEC_CORES)
+  ) u_cover_cores (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n)
+  );
 
   // Register driver
   ym_tb_axil_drv u_regs (
@@ -245,6 +256,7 @@ module ym_tb
   ym_tb_beat_file expect_regs;
   ym_tb_beat_file expect_harq_after_reset;
   ym_tb_beat_file expect_harq_bursts;
+  ym_tb_beat_file descriptors;
   string case_dir;
   string case_name;
   longint unsigned cycle = 0;
@@ -257,8 +269,11 @@ module ym_tb
   logic [63:0] cmpl_base;
   logic [IRQ_W-1:0] irq_enable;
   bit serial;
+  bit desc_refill;
+  bit irq_race;
   bit irq_mode;
   bit perf_mode;
+  bit perf_target_check;
   bit latency_mode;
   bit early_start_mode;
   longint unsigned early_start_first;
@@ -274,6 +289,86 @@ module ym_tb
   // Soft-reset window bookkeeping
   bit srst_watch = 0;
   longint unsigned srst_first_ready = '1;
+
+  // Host bursts by kind: descriptor reads, output writes and completion writes
+  int unsigned desc_ar_count = 0;
+  int unsigned out_aw_count = 0;
+  int unsigned cmpl_aw_count = 0;
+  int unsigned desc_reads_open = 0;
+  int unsigned out_writes_open = 0;
+  int unsigned cmpl_writes_open = 0;
+
+  always @(posedge i_clk) begin
+    if (!model_rst_n) begin
+      desc_ar_count <= 0;
+      out_aw_count <= 0;
+      cmpl_aw_count <= 0;
+      desc_reads_open <= 0;
+      out_writes_open <= 0;
+      cmpl_writes_open <= 0;
+    end else if (i_rst_n) begin
+      desc_ar_count <= desc_ar_count + 32'(o_m_axi_host_arvalid && i_m_axi_host_arready);
+      desc_reads_open <= desc_reads_open + 32'(o_m_axi_host_arvalid && i_m_axi_host_arready) -
+          32'(i_m_axi_host_rvalid && o_m_axi_host_rready && i_m_axi_host_rlast &&
+              i_m_axi_host_rid == HOST_ID_DESC);
+      out_aw_count <= out_aw_count +
+          32'(o_m_axi_host_awvalid && i_m_axi_host_awready && o_m_axi_host_awid == HOST_ID_OUT);
+      out_writes_open <= out_writes_open +
+          32'(o_m_axi_host_awvalid && i_m_axi_host_awready && o_m_axi_host_awid == HOST_ID_OUT) -
+          32'(i_m_axi_host_bvalid && o_m_axi_host_bready && i_m_axi_host_bid == HOST_ID_OUT);
+      cmpl_aw_count <= cmpl_aw_count +
+          32'(o_m_axi_host_awvalid && i_m_axi_host_awready && o_m_axi_host_awid == HOST_ID_CMPL);
+      cmpl_writes_open <= cmpl_writes_open +
+          32'(o_m_axi_host_awvalid && i_m_axi_host_awready && o_m_axi_host_awid == HOST_ID_CMPL) -
+          32'(i_m_axi_host_bvalid && o_m_axi_host_bready && i_m_axi_host_bid == HOST_ID_CMPL);
+    end
+  end
+
+  // Note the host bursts open when the slave takes a write of DESC_PROD or CONTROL.SOFT_RESET
+  bit reg_aw_taken = 0;
+  bit reg_w_taken = 0;
+  logic [AXIL_ADDR_W-1:0] reg_aw_addr;
+  logic [AXIL_DATA_W-1:0] reg_w_data;
+  int unsigned doorbells_in_fetch = 0;
+  int unsigned doorbells_idle = 0;
+  bit srst_taken = 0;
+  int unsigned srst_desc_open;
+  int unsigned srst_out_open;
+  int unsigned srst_cmpl_open;
+
+  always @(posedge i_clk) begin
+    bit aw_now;
+    bit w_now;
+    logic [AXIL_ADDR_W-1:0] addr;
+    logic [AXIL_DATA_W-1:0] data;
+    if (!i_rst_n) begin
+      reg_aw_taken = 0;
+      reg_w_taken = 0;
+    end else begin
+      aw_now = i_s_axil_awvalid && o_s_axil_awready;
+      w_now = i_s_axil_wvalid && o_s_axil_wready;
+      if (aw_now) reg_aw_addr = i_s_axil_awaddr;
+      if (w_now) reg_w_data = i_s_axil_wdata;
+      reg_aw_taken |= aw_now;
+      reg_w_taken |= w_now;
+      if (reg_aw_taken && reg_w_taken) begin
+        addr = {reg_aw_addr[AXIL_ADDR_W-1:2], 2'b00};
+        data = reg_w_data;
+        reg_aw_taken = 0;
+        reg_w_taken = 0;
+        if (addr == REG_DESC_PROD) begin
+          if (desc_reads_open != 0) doorbells_in_fetch++;
+          else doorbells_idle++;
+        end
+        if (addr == REG_CONTROL && data[1]) begin
+          srst_taken = 1;
+          srst_desc_open = desc_reads_open;
+          srst_out_open = out_writes_open;
+          srst_cmpl_open = cmpl_writes_open;
+        end
+      end
+    end
+  end
 
   always @(posedge i_clk) cycle <= cycle + 1;
 
@@ -392,6 +487,19 @@ module ym_tb
       srst_first_ready <= cycle;
   end
 
+  // Address offers that start a new burst on either master while the soft reset is watched
+  logic [3:0] master_pending_q;
+  longint unsigned srst_burst_cycles[$];
+
+  always @(posedge i_clk) begin
+    logic [3:0] valid;
+    logic [3:0] ready;
+    valid = {o_m_axi_host_awvalid, o_m_axi_host_arvalid, o_m_axi_harq_awvalid, o_m_axi_harq_arvalid};
+    ready = {i_m_axi_host_awready, i_m_axi_host_arready, i_m_axi_harq_awready, i_m_axi_harq_arready};
+    if (srst_watch && (valid & ~master_pending_q) != '0) srst_burst_cycles.push_back(cycle);
+    master_pending_q <= i_rst_n ? valid & ~ready : '0;
+  end
+
   // End of the run
   task automatic finish_case();
     if (error_count == 0) begin
@@ -466,7 +574,12 @@ module ym_tb
   endfunction
 
   function automatic bit soft_reset_requested();
-    return cfg.has("soft_reset_at_beat") || cfg.has("soft_reset_at_harq_aw");
+    return cfg.has("soft_reset_at_beat") || cfg.has("soft_reset_at_harq_aw") || host_soft_reset();
+  endfunction
+
+  function automatic bit host_soft_reset();
+    return cfg.has("soft_reset_at_desc_ar") || cfg.has("soft_reset_at_out_aw") ||
+        cfg.has("soft_reset_at_cmpl_aw");
   endfunction
 
   // Load config.txt and every case file
@@ -487,6 +600,8 @@ module ym_tb
     cmpl_size = int'(cfg.need("cmpl_size"));
     num_jobs = int'(cfg.need("num_jobs"));
     serial = cfg.get("serial", 0) != 0;
+    desc_refill = cfg.get("desc_refill", 0) != 0;
+    irq_race = cfg.get("irq_race", 0) != 0;
     irq_enable = IRQ_W'(cfg.get("irq_enable", 0));
     irq_mode = irq_enable[IRQ_CMPL];
     max_cycles = cfg.get("max_cycles", 1_000_000);
@@ -498,19 +613,35 @@ module ym_tb
       seed = int'(value);
     end
     perf_mode = case_flag("perf");
+    perf_target_check = !case_flag("perf_no_target");
     early_start_first = 0;
     early_start_mode = case_value("early_start", early_start_first);
     latency_mode = case_flag("latency") || early_start_mode;
     if (desc_size == 0 || desc_size > 65536 || cmpl_size == 0 || cmpl_size > 65536)
       note_error("ring sizes must be 1 to 65536 entries");
-    if (num_jobs >= desc_size)
+    if (num_jobs >= desc_size && !desc_refill)
       note_error($sformatf("%0d jobs do not fit a ring of %0d entries", num_jobs, desc_size));
+    if (desc_refill && soft_reset_requested()) note_error("desc_refill and a soft reset exclude each other");
+    if (irq_race && (serial || soft_reset_requested()))
+      note_error("irq_race needs serial 0 and no soft reset");
     expect_completions = int'(cfg.get("expect_completions", num_jobs));
     unsent_beats = int'(cfg.get("unsent_beats", 0));
     cmpl_hold_until = cfg.get("cmpl_hold_cycles", 0);
     if (soft_reset_requested() && serial) note_error("a soft reset needs serial 0");
-    if (cfg.has("soft_reset_at_beat") && cfg.has("soft_reset_at_harq_aw"))
-      note_error("soft_reset_at_beat and soft_reset_at_harq_aw exclude each other");
+    if (int'(cfg.has(
+            "soft_reset_at_beat"
+        )) + int'(cfg.has(
+            "soft_reset_at_harq_aw"
+        )) + int'(cfg.has(
+            "soft_reset_at_desc_ar"
+        )) + int'(cfg.has(
+            "soft_reset_at_out_aw"
+        )) + int'(cfg.has(
+            "soft_reset_at_cmpl_aw"
+        )) > 1)
+      note_error("a case has one soft-reset trigger");
+    if (host_soft_reset() && !cfg.has("soft_reset_pause_beat"))
+      note_error("a soft reset at a host burst needs soft_reset_pause_beat");
     if (cfg.has("soft_reset_at_harq_aw") && !cfg.has("soft_reset_pause_beat"))
       note_error("soft_reset_at_harq_aw needs soft_reset_pause_beat");
     if (expect_completions > num_jobs)
@@ -523,6 +654,12 @@ module ym_tb
     expect_harq = read_file("expect_harq.hex", FILE_EXPECT, 1);
     expect_regs = read_file("expect_regs.txt", FILE_REGS, 1);
     expect_harq_bursts = read_file("expect_harq_bursts.txt", FILE_REGS, 0);
+    if (desc_refill) begin
+      descriptors = read_file("descriptors.hex", FILE_MEM, 1);
+      if (descriptors != null && descriptors.size() != int'(num_jobs))
+        note_error($sformatf(
+                   "descriptors.hex holds %0d descriptors for %0d jobs", descriptors.size(), num_jobs));
+    end
     if (soft_reset_requested()) begin
       host_after_reset = read_file("host_after_reset.hex", FILE_MEM, 1);
       expect_harq_after_reset = read_file("expect_harq_after_reset.hex", FILE_EXPECT, 0);
@@ -548,6 +685,9 @@ module ym_tb
     u_harq_mem.lat_max = int'(cfg.get("harq_lat_max", cfg.get("harq_lat_min", 1)));
     u_host_mem.backpressure = backpressure;
     u_harq_mem.backpressure = backpressure;
+    u_host_mem.write_backpressure = int'(cfg.get("host_write_backpressure", 0));
+    if (u_host_mem.write_backpressure > 99) u_host_mem.write_backpressure = 99;
+    u_regs.delay_max = int'(cfg.get("reg_delay_max", 3));
     u_llr_src.gap = int'(cfg.get("stream_gap", 0));
     if (u_llr_src.gap > 90) u_llr_src.gap = 90;
     u_host_mem.rng = (seed * 32'h9E37_79B1) ^ 32'h0000_1357 | 32'h1;
@@ -636,7 +776,8 @@ module ym_tb
   task automatic program_registers();
     logic [31:0] data;
     expect_reg(REG_VERSION, VERSION_VALUE, '1, "VERSION");
-    expect_reg(REG_BUILD, {14'b0, HARQ_COMPAND, DUAL_ISSUE, 6'b0, 10'(Z_MAX)}, 32'h0003_03FF, "BUILD");
+    expect_reg(REG_BUILD, {10'b0, 2'(DEC_CORES), 2'b0, HARQ_COMPAND, DUAL_ISSUE, 6'b0, 10'(Z_MAX)},
+               32'h0033_03FF, "BUILD");
     u_regs.write_ok(REG_DESC_BASE_LO, desc_base[31:0]);
     u_regs.write_ok(REG_DESC_BASE_HI, desc_base[63:32]);
     u_regs.write_ok(REG_DESC_SIZE, desc_size);
@@ -771,12 +912,102 @@ module ym_tb
     end
   endfunction
 
+  // Submit the jobs one doorbell each, writing every descriptor into its entry once the ring has
+  // room. Odd jobs ring while a descriptor read is open, even ones while none is.
+  task automatic submit_refill();
+    int unsigned fetched;
+    logic [31:0] cons_seen;
+    logic [31:0] cons;
+    int unsigned waited;
+    fetched = 0;
+    cons_seen = 0;
+    for (int unsigned k = 0; k < num_jobs; k++) begin
+      while (k - fetched >= desc_size - 1) begin
+        repeat (8 + u_regs.next_rand() % 32) @(posedge i_clk);
+        u_regs.read_ok(REG_DESC_CONS, cons);
+        fetched += (cons + desc_size - cons_seen) % desc_size;
+        cons_seen = cons;
+      end
+      u_host_mem.put_beat(descriptors.addr[k], descriptors.data[k]);
+      waited = 0;
+      while ((k % 2 == 1) != (desc_reads_open != 0) && waited < 200) begin
+        @(posedge i_clk);
+        waited++;
+      end
+      u_regs.write_ok(REG_DESC_PROD, (k + 1) % desc_size);
+      submitted = k + 1;
+    end
+    $display(
+        "[tb] cycle %0d: %0d jobs submitted through a ring of %0d, %0d doorbells during a fetch, %0d between fetches",
+        cycle, num_jobs, desc_size, doorbells_in_fetch, doorbells_idle);
+    if (desc_size > 2 && (doorbells_in_fetch == 0 || doorbells_idle == 0))
+      note_error($sformatf(
+                 "doorbells: %0d during a fetch and %0d between fetches, the case needs both",
+                 doorbells_in_fetch,
+                 doorbells_idle
+                 ));
+  endtask
+
+  // Clear IRQ_STATUS.CMPL and read CMPL_PROD in the same cycle, aimed at the cycles around the
+  // response of each completion write. A completion that the read does not show was posted in or
+  // after the cycle of the clear, so its cause must still be set afterwards.
+  task automatic race_completions(int unsigned target);
+    int unsigned attempts;
+    int unsigned same_cycle;
+    longint due;
+    longint aim;
+    longint unsigned write_cycle;
+    logic [31:0] prod_before;
+    logic [31:0] prod_after;
+    logic [31:0] status;
+    attempts = 0;
+    same_cycle = 0;
+    while (cmpl_seen < target) begin
+
+      // Find the next completion response the host memory will issue
+      due = -1;
+      repeat (4000) begin
+        @(negedge i_clk);
+        due = u_host_mem.response_cycle(HOST_ID_CMPL);
+        if (due >= 0) break;
+      end
+
+      // Step the aim through eight cycles around the response, so that some clear meets the set
+      if (due >= 0) begin
+        aim = due + longint'(attempts % RACE_OFFSETS) - RACE_OFFSETS / 2;
+        while (longint'(u_host_mem.cycle) < aim) @(negedge i_clk);
+        u_regs.write_read_together(REG_IRQ_STATUS, 32'(1 << IRQ_CMPL), REG_CMPL_PROD, prod_before);
+        attempts++;
+        write_cycle = u_regs.last_aw_cycle > u_regs.last_w_cycle ? u_regs.last_aw_cycle : u_regs.last_w_cycle;
+        if (write_cycle == u_regs.last_ar_cycle) begin
+          same_cycle++;
+          u_regs.read_ok(REG_CMPL_PROD, prod_after);
+          u_regs.read_ok(REG_IRQ_STATUS, status);
+          if (prod_after != prod_before && !status[IRQ_CMPL])
+            note_error($sformatf(
+                       "W1C of IRQ_STATUS taken with a read of CMPL_PROD %0d in cycle %0d, then CMPL_PROD %0d and IRQ_STATUS.CMPL clear",
+                       prod_before,
+                       write_cycle,
+                       prod_after
+                       ));
+        end
+      end
+      update_completions(target);
+      if (error_count > 20) finish_case();
+    end
+    $display(
+        "[tb] cycle %0d: %0d W1C writes of IRQ_STATUS aimed at completion responses, %0d taken with their read",
+        cycle, attempts, same_cycle);
+    if (same_cycle == 0) note_error("no W1C of IRQ_STATUS was taken in the cycle of its paired read");
+  endtask
+
   // Submit the jobs and wait for their completions
   task automatic run_jobs(bit check_each);
     ym_tb_beat_file per_job;
     if (serial) begin
       for (int k = 0; k < int'(num_jobs); k++) begin
         place_job_injects(k);
+        if (desc_refill) u_host_mem.put_beat(descriptors.addr[k], descriptors.data[k]);
         u_regs.write_ok(REG_DESC_PROD, (k + 1) % desc_size);
         submitted = k + 1;
         $display("[tb] cycle %0d: job %0d submitted", cycle, k);
@@ -786,12 +1017,18 @@ module ym_tb
           if (per_job != null) void'(compare_image(per_job, 1, $sformatf("HARQ after job %0d", k)));
         end
       end
+    end else if (desc_refill) begin
+      fork
+        submit_refill();
+        wait_completions(expect_completions, expect_completions);
+      join
     end else begin
       u_regs.write_ok(REG_DESC_PROD, num_jobs % desc_size);
       submitted = num_jobs;
       $display("[tb] cycle %0d: %0d jobs submitted, %0d completions expected", cycle, num_jobs,
                expect_completions);
-      wait_completions(expect_completions, expect_completions);
+      if (irq_race) race_completions(expect_completions);
+      else wait_completions(expect_completions, expect_completions);
     end
   endtask
 
@@ -858,6 +1095,65 @@ module ym_tb
     if (!u_harq_mem.writes_open()) note_error("no HARQ write in flight when the soft reset was requested");
   endtask
 
+  // Soft reset while the last job before it has a host burst open: its descriptor read, an output
+  // write or its completion write. The jobs before it complete first.
+  task automatic host_soft_reset_trigger();
+    int unsigned first;
+    longint unsigned pause;
+    first = int'(cfg.get("soft_reset_submit_first", 0));
+    pause = cfg.need("soft_reset_pause_beat");
+    u_llr_src.pause_at = longint'(pause);
+    if (first != 0) begin
+      u_regs.write_ok(REG_DESC_PROD, first % desc_size);
+      submitted = first;
+      $display("[tb] cycle %0d: %0d jobs submitted, waiting for their completions", cycle, first);
+      while (cmpl_cycles.size() < first) @(posedge i_clk);
+    end
+    u_regs.write_ok(REG_DESC_PROD, num_jobs % desc_size);
+    submitted = num_jobs;
+    if (cfg.has("soft_reset_at_desc_ar")) begin
+      $display("[tb] cycle %0d: %0d jobs submitted, soft reset at descriptor read %0d", cycle, num_jobs,
+               cfg.get("soft_reset_at_desc_ar", 0));
+      while (desc_ar_count < cfg.get("soft_reset_at_desc_ar", 0)) @(posedge i_clk);
+    end else if (cfg.has("soft_reset_at_out_aw")) begin
+      $display("[tb] cycle %0d: %0d jobs submitted, soft reset at output write %0d", cycle, num_jobs,
+               cfg.get("soft_reset_at_out_aw", 0));
+      while (out_aw_count < cfg.get("soft_reset_at_out_aw", 0)) @(posedge i_clk);
+    end else begin
+      $display("[tb] cycle %0d: %0d jobs submitted, soft reset at completion write %0d", cycle, num_jobs,
+               cfg.get("soft_reset_at_cmpl_aw", 0));
+      while (cmpl_aw_count < cfg.get("soft_reset_at_cmpl_aw", 0)) @(posedge i_clk);
+    end
+    if (u_llr_src.sent != pause)
+      note_error($sformatf("%0d of %0d LLR beats before the soft reset accepted", u_llr_src.sent, pause));
+  endtask
+
+  // The burst that the case names must still be open when the slave takes the CONTROL write
+  function automatic void check_host_soft_reset();
+    if (!srst_taken) note_error("the CONTROL write of the soft reset was not seen at the slave");
+    else if (cfg.has("soft_reset_at_desc_ar") && srst_desc_open == 0)
+      note_error("no descriptor read open when the soft reset was requested");
+    else if (cfg.has("soft_reset_at_out_aw") && srst_out_open == 0)
+      note_error("no output write open when the soft reset was requested");
+    else if (cfg.has("soft_reset_at_cmpl_aw") && srst_cmpl_open == 0)
+      note_error("no completion write open when the soft reset was requested");
+    $display(
+        "[tb] soft reset requested with %0d descriptor reads, %0d output writes and %0d completion writes open",
+        srst_desc_open, srst_out_open, srst_cmpl_open);
+  endfunction
+
+  // Hold a soft reset until one core decodes a kernel-only side while another one's result waits
+  // for the output unit; a case that never gets there tests nothing, so it fails
+  task automatic wait_kernel_only_held();
+    longint unsigned start;
+    start = cycle;
+    while (!u_cover_cores.kernel_only_held && cycle - start < KERNEL_ONLY_WAIT) @(posedge i_clk);
+    if (u_cover_cores.kernel_only_held)
+      $display("[tb] cycle %0d: a core decodes a kernel-only side beside a held output", cycle);
+    else
+      note_error($sformatf("no kernel-only side beside a held output within %0d cycles", KERNEL_ONLY_WAIT));
+  endtask
+
   // Soft reset in mid-packet or during HARQ writes, then the jobs listed after it
   task automatic soft_reset_case();
     longint unsigned at_beat;
@@ -887,13 +1183,27 @@ module ym_tb
                  at_beat, cmpl_cycles.size(), delay);
         repeat (delay) @(posedge i_clk);
       end
+      if (case_flag("soft_reset_kernel_only_held")) wait_kernel_only_held();
     end else begin
-      harq_soft_reset_trigger();
+      if (host_soft_reset()) host_soft_reset_trigger();
+      else harq_soft_reset_trigger();
     end
 
-    // Request the soft reset and watch the readies from its write response on
+    // Request the soft reset and watch the readies from its write response on. At a host burst
+    // the new descriptors are in place first, because the write of DESC_PROD offered during the
+    // reset must land on the cleared indices as soon as it ends.
     irq_check_en <= 1'b0;
-    u_regs.write_ok(REG_CONTROL, 32'h3);
+    srst_taken = 0;
+    if (host_soft_reset()) begin
+      logic [1:0] resp;
+      u_host_mem.load(host_after_reset);
+      u_regs.write32(REG_CONTROL, 32'h3, resp, 1'b1);
+      if (resp !== AXI_RESP_OKAY) note_error($sformatf("CONTROL write got response %0d", resp));
+      check_host_soft_reset();
+      u_llr_src.pause_at = -1;
+    end else begin
+      u_regs.write_ok(REG_CONTROL, 32'h3);
+    end
     srst_first_ready = '1;
     srst_watch = 1;
     $display("[tb] cycle %0d: soft reset requested", cycle);
@@ -903,7 +1213,8 @@ module ym_tb
     write_b_cycle = 0;
     fork
       begin
-        u_regs.write_ok(REG_IRQ_ENABLE, 32'(irq_enable));
+        if (host_soft_reset()) u_regs.write_ok(REG_DESC_PROD, jobs_after % desc_size);
+        else u_regs.write_ok(REG_IRQ_ENABLE, 32'(irq_enable));
         write_b_cycle = u_regs.last_b_cycle;
       end
       begin
@@ -925,16 +1236,32 @@ module ym_tb
     srst_watch = 0;
     if (last_busy_ar != 0 && write_b_cycle <= last_busy_ar)
       note_error("register write accepted during the soft reset");
+    foreach (srst_burst_cycles[i]) begin
+      if (srst_burst_cycles[i] <= last_busy_ar)
+        note_error($sformatf(
+                   "new burst offered on a master in cycle %0d, during the soft reset", srst_burst_cycles[i]
+                   ));
+    end
+    srst_burst_cycles.delete();
     $display("[tb] cycle %0d: soft reset done, last seen in progress at cycle %0d", cycle, last_busy_ar);
 
-    // Ring indices cleared, configuration kept
-    expect_reg(REG_DESC_PROD, 0, '1, "DESC_PROD after soft reset");
-    expect_reg(REG_DESC_CONS, 0, '1, "DESC_CONS after soft reset");
-    expect_reg(REG_CMPL_PROD, 0, '1, "CMPL_PROD after soft reset");
+    // Ring indices cleared, configuration kept. The DESC_PROD write held during the reset has
+    // started the new jobs, so their fetch may already have moved DESC_CONS.
+    u_regs.write_ok(REG_IRQ_STATUS, '1);
+    if (host_soft_reset()) begin
+      expect_reg(REG_CMPL_PROD, 0, '1, "CMPL_PROD after soft reset");
+      expect_reg(REG_DESC_PROD, jobs_after % desc_size, '1, "DESC_PROD written during the soft reset");
+      u_regs.read_ok(REG_DESC_CONS, data);
+      if (data > jobs_after)
+        note_error($sformatf("DESC_CONS %0d after the soft reset, %0d jobs submitted", data, jobs_after));
+    end else begin
+      expect_reg(REG_DESC_PROD, 0, '1, "DESC_PROD after soft reset");
+      expect_reg(REG_DESC_CONS, 0, '1, "DESC_CONS after soft reset");
+      expect_reg(REG_CMPL_PROD, 0, '1, "CMPL_PROD after soft reset");
+    end
     expect_reg(REG_CMPL_CONS, 0, '1, "CMPL_CONS after soft reset");
     expect_reg(REG_CONTROL, 32'h1, 32'h3, "CONTROL after soft reset");
     check_config_registers("after soft reset");
-    u_regs.write_ok(REG_IRQ_STATUS, '1);
     irq_check_en <= 1'b1;
 
     // Completions posted before the reset, and the HARQ memory the reset left
@@ -954,12 +1281,14 @@ module ym_tb
       void'(compare_image(expect_harq_after_reset, 1, "HARQ memory after the soft reset"));
 
     // New descriptors at the start of the ring, then the rest of the stream
-    u_host_mem.load(host_after_reset);
     cmpl_seen = 0;
     cmpl_index = 0;
     cmpl_cycles.delete();
-    u_llr_src.pause_at = -1;
-    u_regs.write_ok(REG_DESC_PROD, jobs_after % desc_size);
+    if (!host_soft_reset()) begin
+      u_host_mem.load(host_after_reset);
+      u_llr_src.pause_at = -1;
+      u_regs.write_ok(REG_DESC_PROD, jobs_after % desc_size);
+    end
     submitted = jobs_after;
     $display("[tb] cycle %0d: %0d jobs submitted after the soft reset", cycle, jobs_after);
     wait_completions(jobs_after, jobs_after);
@@ -986,9 +1315,10 @@ module ym_tb
     end
     span = cmpl_cycles[cmpl_cycles.size() - 1] - cmpl_cycles[0];
     per_block = int'((span + blocks - 1) / blocks);
-    $display("PERF cycles_per_block=%0d target=%0d", per_block, PERF_TARGET);
+    if (perf_target_check) $display("PERF cycles_per_block=%0d target=%0d", per_block, PERF_TARGET);
+    else $display("PERF cycles_per_block=%0d target=none", per_block);
     $display("[tb] perf: %0d cycles for %0d blocks after the first completion", span, blocks);
-    if (per_block > PERF_TARGET)
+    if (perf_target_check && per_block > PERF_TARGET)
       note_error($sformatf("perf: %0d cycles per block above the target of %0d", per_block, PERF_TARGET));
   endtask
 

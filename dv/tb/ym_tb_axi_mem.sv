@@ -53,6 +53,7 @@ module ym_tb_axi_mem
   int unsigned lat_min = 1;
   int unsigned lat_max = 1;
   int unsigned backpressure = 0;
+  int unsigned write_backpressure = 0;
   int unsigned max_outstanding = 32;
   int unsigned rng = 32'h2545_F491;
   int unsigned bresp_err_at[$];
@@ -102,6 +103,18 @@ module ym_tb_axi_mem
     return aw_queue.size() != 0 || w_queue.size() != 0 || b_queue.size() != 0 || o_bvalid;
   endfunction
 
+  // Cycle in which the first queued response of an ID will be issued, or -1. It holds while
+  // backpressure is off and the responses are taken at once.
+  function automatic longint response_cycle(logic [AXI_ID_W-1:0] id);
+    longint unsigned at;
+    at = cycle;
+    foreach (b_queue[i]) begin
+      at = b_queue[i].due > at ? b_queue[i].due : at + 1;
+      if (b_queue[i].id == id) return longint'(at);
+    end
+    return -1;
+  endfunction
+
   function automatic int unsigned beats_stored();
     return mem.num();
   endfunction
@@ -122,6 +135,11 @@ module ym_tb_axi_mem
 
   function automatic bit withhold();
     return backpressure != 0 && (next_rand() % 100) < backpressure;
+  endfunction
+
+  // Extra hold of the write address and data readies, on top of backpressure
+  function automatic bit withhold_write();
+    return write_backpressure != 0 && (next_rand() % 100) < write_backpressure;
   endfunction
 
   function automatic int unsigned latency();
@@ -314,8 +332,10 @@ module ym_tb_axi_mem
       end
 
       // Ready outputs for the next cycle
-      o_awready <= (aw_queue.size() + b_queue.size() < int'(max_outstanding)) && !withhold();
-      o_wready <= (w_queue.size() < int'(max_outstanding * AXI_MAX_BURST)) && !withhold();
+      o_awready <= (aw_queue.size() + b_queue.size() < int'(max_outstanding)) && !withhold() &&
+          !withhold_write();
+      o_wready <= (w_queue.size() < int'(max_outstanding * AXI_MAX_BURST)) && !withhold() &&
+          !withhold_write();
       o_arready <= (reads_open < max_outstanding) && !withhold();
     end
   end

@@ -32,6 +32,8 @@ module ym_tb_axil_drv
   // Cycle counter and the cycles of the last handshakes
   longint unsigned cycle = 0;
   longint unsigned last_ar_cycle = 0;
+  longint unsigned last_aw_cycle = 0;
+  longint unsigned last_w_cycle = 0;
   longint unsigned last_b_cycle = 0;
   int unsigned writes = 0;
   int unsigned reads = 0;
@@ -93,6 +95,7 @@ module ym_tb_axil_drv
         o_awvalid <= 1'b1;
         o_awaddr <= addr;
         do @(posedge i_clk); while (i_awready !== 1'b1);
+        last_aw_cycle = cycle;
         o_awvalid <= 1'b0;
       end
       begin
@@ -101,6 +104,7 @@ module ym_tb_axil_drv
         o_wdata <= data;
         o_wstrb <= '1;
         do @(posedge i_clk); while (i_wready !== 1'b1);
+        last_w_cycle = cycle;
         o_wvalid <= 1'b0;
       end
       begin

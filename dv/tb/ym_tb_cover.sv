@@ -2,7 +2,9 @@
 
 module ym_tb_cover
   import ym_pkg::*;
-(
+#(
+  parameter int unsigned DEC_CORES = 2
+) (
   input logic i_clk,
   input logic i_rst_n,
   input logic i_s_axil_awvalid,
@@ -64,6 +66,7 @@ module ym_tb_cover
   localparam int unsigned BG2_EXT_ROWS = BG2_ROWS - CORE_ROWS;
   localparam int unsigned MANY_CYCLES = 4;
   localparam int unsigned INTAKE_WINDOW = 32;
+  localparam int BG2_KEY = 512;
 
   // Event codes of the event covergroups
   localparam int RR_K0_IN_FILLER = 0;
@@ -217,7 +220,111 @@ module ym_tb_cover
       bins bg1 = {0};
       bins bg2 = {1};
     }
-    zc_by_graph: cross cp_zc, cp_graph;
+    // No legal descriptor selects Zc 2, 3, 5, 9 or 13 in BG2
+    zc_by_graph: coverpoint int'(graph) * BG2_KEY + zc {
+      bins zc_2_x_bg1 = {2};
+      bins zc_3_x_bg1 = {3};
+      bins zc_4_x_bg1 = {4};
+      bins zc_5_x_bg1 = {5};
+      bins zc_6_x_bg1 = {6};
+      bins zc_7_x_bg1 = {7};
+      bins zc_8_x_bg1 = {8};
+      bins zc_9_x_bg1 = {9};
+      bins zc_10_x_bg1 = {10};
+      bins zc_11_x_bg1 = {11};
+      bins zc_12_x_bg1 = {12};
+      bins zc_13_x_bg1 = {13};
+      bins zc_14_x_bg1 = {14};
+      bins zc_15_x_bg1 = {15};
+      bins zc_16_x_bg1 = {16};
+      bins zc_18_x_bg1 = {18};
+      bins zc_20_x_bg1 = {20};
+      bins zc_22_x_bg1 = {22};
+      bins zc_24_x_bg1 = {24};
+      bins zc_26_x_bg1 = {26};
+      bins zc_28_x_bg1 = {28};
+      bins zc_30_x_bg1 = {30};
+      bins zc_32_x_bg1 = {32};
+      bins zc_36_x_bg1 = {36};
+      bins zc_40_x_bg1 = {40};
+      bins zc_44_x_bg1 = {44};
+      bins zc_48_x_bg1 = {48};
+      bins zc_52_x_bg1 = {52};
+      bins zc_56_x_bg1 = {56};
+      bins zc_60_x_bg1 = {60};
+      bins zc_64_x_bg1 = {64};
+      bins zc_72_x_bg1 = {72};
+      bins zc_80_x_bg1 = {80};
+      bins zc_88_x_bg1 = {88};
+      bins zc_96_x_bg1 = {96};
+      bins zc_104_x_bg1 = {104};
+      bins zc_112_x_bg1 = {112};
+      bins zc_120_x_bg1 = {120};
+      bins zc_128_x_bg1 = {128};
+      bins zc_144_x_bg1 = {144};
+      bins zc_160_x_bg1 = {160};
+      bins zc_176_x_bg1 = {176};
+      bins zc_192_x_bg1 = {192};
+      bins zc_208_x_bg1 = {208};
+      bins zc_224_x_bg1 = {224};
+      bins zc_240_x_bg1 = {240};
+      bins zc_256_x_bg1 = {256};
+      bins zc_288_x_bg1 = {288};
+      bins zc_320_x_bg1 = {320};
+      bins zc_352_x_bg1 = {352};
+      bins zc_384_x_bg1 = {384};
+      ignore_bins zc_2_x_bg2 = {BG2_KEY + 2};
+      ignore_bins zc_3_x_bg2 = {BG2_KEY + 3};
+      bins zc_4_x_bg2 = {BG2_KEY + 4};
+      ignore_bins zc_5_x_bg2 = {BG2_KEY + 5};
+      bins zc_6_x_bg2 = {BG2_KEY + 6};
+      bins zc_7_x_bg2 = {BG2_KEY + 7};
+      bins zc_8_x_bg2 = {BG2_KEY + 8};
+      ignore_bins zc_9_x_bg2 = {BG2_KEY + 9};
+      bins zc_10_x_bg2 = {BG2_KEY + 10};
+      bins zc_11_x_bg2 = {BG2_KEY + 11};
+      bins zc_12_x_bg2 = {BG2_KEY + 12};
+      ignore_bins zc_13_x_bg2 = {BG2_KEY + 13};
+      bins zc_14_x_bg2 = {BG2_KEY + 14};
+      bins zc_15_x_bg2 = {BG2_KEY + 15};
+      bins zc_16_x_bg2 = {BG2_KEY + 16};
+      bins zc_18_x_bg2 = {BG2_KEY + 18};
+      bins zc_20_x_bg2 = {BG2_KEY + 20};
+      bins zc_22_x_bg2 = {BG2_KEY + 22};
+      bins zc_24_x_bg2 = {BG2_KEY + 24};
+      bins zc_26_x_bg2 = {BG2_KEY + 26};
+      bins zc_28_x_bg2 = {BG2_KEY + 28};
+      bins zc_30_x_bg2 = {BG2_KEY + 30};
+      bins zc_32_x_bg2 = {BG2_KEY + 32};
+      bins zc_36_x_bg2 = {BG2_KEY + 36};
+      bins zc_40_x_bg2 = {BG2_KEY + 40};
+      bins zc_44_x_bg2 = {BG2_KEY + 44};
+      bins zc_48_x_bg2 = {BG2_KEY + 48};
+      bins zc_52_x_bg2 = {BG2_KEY + 52};
+      bins zc_56_x_bg2 = {BG2_KEY + 56};
+      bins zc_60_x_bg2 = {BG2_KEY + 60};
+      bins zc_64_x_bg2 = {BG2_KEY + 64};
+      bins zc_72_x_bg2 = {BG2_KEY + 72};
+      bins zc_80_x_bg2 = {BG2_KEY + 80};
+      bins zc_88_x_bg2 = {BG2_KEY + 88};
+      bins zc_96_x_bg2 = {BG2_KEY + 96};
+      bins zc_104_x_bg2 = {BG2_KEY + 104};
+      bins zc_112_x_bg2 = {BG2_KEY + 112};
+      bins zc_120_x_bg2 = {BG2_KEY + 120};
+      bins zc_128_x_bg2 = {BG2_KEY + 128};
+      bins zc_144_x_bg2 = {BG2_KEY + 144};
+      bins zc_160_x_bg2 = {BG2_KEY + 160};
+      bins zc_176_x_bg2 = {BG2_KEY + 176};
+      bins zc_192_x_bg2 = {BG2_KEY + 192};
+      bins zc_208_x_bg2 = {BG2_KEY + 208};
+      bins zc_224_x_bg2 = {BG2_KEY + 224};
+      bins zc_240_x_bg2 = {BG2_KEY + 240};
+      bins zc_256_x_bg2 = {BG2_KEY + 256};
+      bins zc_288_x_bg2 = {BG2_KEY + 288};
+      bins zc_320_x_bg2 = {BG2_KEY + 320};
+      bins zc_352_x_bg2 = {BG2_KEY + 352};
+      bins zc_384_x_bg2 = {BG2_KEY + 384};
+    }
   endgroup
 
   covergroup cg_modulation with function sample(int qm, int nl);
@@ -407,14 +514,15 @@ module ym_tb_cover
     cp_channel: coverpoint channel {
       bins host_aw = {CH_HOST_AW};
       bins host_w = {CH_HOST_W};
-      bins host_b = {CH_HOST_B};
       bins host_ar = {CH_HOST_AR};
-      bins host_r = {CH_HOST_R};
       bins harq_aw = {CH_HARQ_AW};
       bins harq_w = {CH_HARQ_W};
-      bins harq_b = {CH_HARQ_B};
       bins harq_ar = {CH_HARQ_AR};
-      bins harq_r = {CH_HARQ_R};
+      // Never lowered by the masters while a response is offered
+      ignore_bins host_b = {CH_HOST_B};
+      ignore_bins host_r = {CH_HOST_R};
+      ignore_bins harq_b = {CH_HARQ_B};
+      ignore_bins harq_r = {CH_HARQ_R};
       bins reg_aw = {CH_REG_AW};
       bins reg_w = {CH_REG_W};
       bins reg_b = {CH_REG_B};
@@ -450,38 +558,69 @@ module ym_tb_cover
   // Internal signals. These are the only references into the design; the rest is sampled at
   // the ports of ym_top.
 
-  // Block handed from the channel buffer to the decoder, and its result
-  wire dec_take = ym_tb.u_dut.dec_blk_valid && ym_tb.u_dut.dec_blk_ready;
+  localparam int unsigned SIDES = DEC_CORES + 1;
+
+  // Blocks handed from the channel buffer to each core, each core's result and its APP
+  // issue stage (hazard stall, write-stage bypass, write lanes, second slot)
+  logic [DEC_CORES-1:0] core_take;
+  ym_dec_blk_t core_blk [DEC_CORES];
+  logic [DEC_CORES-1:0] core_res_take;
+  ym_cb_result_t core_res [DEC_CORES];
+  logic [DEC_CORES-1:0] core_raw_stall;
+  logic [DEC_CORES-1:0] core_bypass;
+  logic [DEC_CORES-1:0] core_both_lanes;
+  logic [DEC_CORES-1:0] core_pair;
+  for (genvar c = 0; c < DEC_CORES; c++) begin : g_core
+    assign core_take[c] = ym_tb.u_dut.dec_blk_valid[c] && ym_tb.u_dut.dec_blk_ready[c];
+    assign core_blk[c] = ym_tb.u_dut.dec_blk[c];
+    assign core_res_take[c] = ym_tb.u_dut.dec_res_valid[c] && ym_tb.u_dut.dec_res_ready[c];
+    assign core_res[c] = ym_tb.u_dut.dec_res[c];
+    assign core_raw_stall[c] = ym_tb.u_dut.g_core[c].u_dec.u_app.i_iss_valid &&
+        (ym_tb.u_dut.g_core[c].u_dec.u_app.iss_hazard || ym_tb.u_dut.g_core[c].u_dec.u_app.iss2_hazard);
+    assign core_bypass[c] = ym_tb.u_dut.g_core[c].u_dec.u_app.iss_fire &&
+        !ym_tb.u_dut.g_core[c].u_dec.u_app.i_iss_ext && (|ym_tb.u_dut.g_core[c].u_dec.u_app.iss_bypass);
+    assign core_both_lanes[c] = &ym_tb.u_dut.g_core[c].u_dec.u_app.wr_valid;
+    assign core_pair[c] = ym_tb.u_dut.g_core[c].u_dec.u_app.iss2_fire;
+  end
+
+  // Dispatch and output take one block at a time, so the lowest core that moves names it
+  logic dec_take;
   ym_dec_blk_t dec_blk;
-  assign dec_blk = ym_tb.u_dut.dec_blk;
-  wire res_take = ym_tb.u_dut.dec_res_valid && ym_tb.u_dut.dec_res_ready;
+  logic res_take;
   ym_cb_result_t dec_res;
-  assign dec_res = ym_tb.u_dut.dec_res;
+  always_comb begin
+    dec_take = |core_take;
+    dec_blk = core_blk[0];
+    res_take = |core_res_take;
+    dec_res = core_res[0];
+    for (int c = DEC_CORES - 1; c >= 0; c--) begin
+      if (core_take[c]) dec_blk = core_blk[c];
+      if (core_res_take[c]) dec_res = core_res[c];
+    end
+  end
 
-  // Issue stage of the APP memory: hazard stall, write-stage bypass, write lanes, second slot
-  wire app_raw_stall = ym_tb.u_dut.u_dec.u_app.i_iss_valid &&
-                       (ym_tb.u_dut.u_dec.u_app.iss_hazard || ym_tb.u_dut.u_dec.u_app.iss2_hazard);
-  wire app_bypass = ym_tb.u_dut.u_dec.u_app.iss_fire && !ym_tb.u_dut.u_dec.u_app.i_iss_ext &&
-                    (|ym_tb.u_dut.u_dec.u_app.iss_bypass);
-  wire app_both_lanes = &ym_tb.u_dut.u_dec.u_app.wr_valid;
-  wire app_pair = ym_tb.u_dut.u_dec.u_app.iss2_fire;
+  wire app_raw_stall = |core_raw_stall;
+  wire app_bypass = |core_bypass;
+  wire app_both_lanes = |core_both_lanes;
+  wire app_pair = |core_pair;
 
-  // Channel-buffer side states and the loader
-  wire chbuf_side0_free = ym_tb.u_dut.u_chbuf.side_state_r[0] == ym_tb.u_dut.u_chbuf.SIDE_FREE;
-  wire chbuf_side1_free = ym_tb.u_dut.u_chbuf.side_state_r[1] == ym_tb.u_dut.u_chbuf.SIDE_FREE;
-  wire chbuf_blk_wait = ym_tb.u_dut.u_chbuf.i_ch_blk_valid && !ym_tb.u_dut.u_chbuf.o_ch_blk_ready;
-  wire chbuf_offer_side = ym_tb.u_dut.u_chbuf.o_dec_blk.side;
-  wire chbuf_offer_kernel = ym_tb.u_dut.u_chbuf.o_dec_blk_valid &&
-                            (ym_tb.u_dut.u_chbuf.side_state_r[chbuf_offer_side] ==
-                             ym_tb.u_dut.u_chbuf.SIDE_KERNEL);
-  logic [1:0] chbuf_dec_load;
-  logic [1:0] chbuf_done_load;
-  for (genvar s = 0; s < 2; s++) begin : g_side
+  // Channel-buffer side states, the loader and the side at the head of the load order
+  logic [SIDES-1:0] chbuf_free;
+  logic [SIDES-1:0] chbuf_kernel;
+  logic [SIDES-1:0] chbuf_dec_load;
+  logic [SIDES-1:0] chbuf_done_load;
+  for (genvar s = 0; s < SIDES; s++) begin : g_side
+    assign chbuf_free[s] = ym_tb.u_dut.u_chbuf.side_state_r[s] == ym_tb.u_dut.u_chbuf.SIDE_FREE;
+    assign chbuf_kernel[s] = ym_tb.u_dut.u_chbuf.side_state_r[s] ==
+                             ym_tb.u_dut.u_chbuf.SIDE_KERNEL;
     assign chbuf_dec_load[s] = ym_tb.u_dut.u_chbuf.side_state_r[s] ==
                                ym_tb.u_dut.u_chbuf.SIDE_DEC_LOAD;
     assign chbuf_done_load[s] = ym_tb.u_dut.u_chbuf.side_state_r[s] ==
                                 ym_tb.u_dut.u_chbuf.SIDE_DONE_LOAD;
   end
+  wire chbuf_blk_wait = ym_tb.u_dut.u_chbuf.i_ch_blk_valid && !ym_tb.u_dut.u_chbuf.o_ch_blk_ready;
+  wire chbuf_offer_kernel = |ym_tb.u_dut.u_chbuf.o_dec_blk_valid &&
+                            chbuf_kernel[ym_tb.u_dut.u_chbuf.head_side];
 
   // Flush decision of the HARQ unit at the last header beat
   wire harq_decide = ym_tb.u_dut.u_harq.u_hdr_rd.hdr_beat &&
@@ -599,8 +738,8 @@ module ym_tb_cover
   end
 
   // Side states one cycle back
-  logic [1:0] chbuf_dec_load_r;
-  logic [1:0] chbuf_done_load_r;
+  logic [SIDES-1:0] chbuf_dec_load_r;
+  logic [SIDES-1:0] chbuf_done_load_r;
 
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -621,7 +760,7 @@ module ym_tb_cover
       if (app_pair) decoder.sample(HZ_PAIR);
 
       // Count the entry into SIDE_DEC_LOAD and SIDE_DONE_LOAD once, not every cycle spent there
-      if (!chbuf_side0_free && !chbuf_side1_free) channel_buffer.sample(CB_BOTH_SIDES);
+      if (chbuf_free == '0) channel_buffer.sample(CB_BOTH_SIDES);
       if (chbuf_blk_wait) channel_buffer.sample(CB_LOADER_WAIT);
       if (chbuf_offer_kernel) channel_buffer.sample(CB_OFFER_LOADING);
       if (|(chbuf_dec_load & ~chbuf_dec_load_r)) channel_buffer.sample(CB_EARLY_START);

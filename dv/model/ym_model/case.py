@@ -33,6 +33,12 @@ CONFIG_DEFAULTS = {
     "harq_init": "zero",
 }
 
+# Settings fixed by the build of the design under test
+BUILD_CONFIG = {
+    "default": {"compand_build": 1},
+    "allout": {"compand_build": 0},
+}
+
 JOB_DEFAULTS = {
     "bg": 1,
     "qm": 2,
@@ -59,7 +65,7 @@ JOB_DEFAULTS = {
 JOB_KEYS = set(JOB_DEFAULTS) | {
     "A", "G", "E", "harq", "snr_db", "error_free", "seed", "tag", "cookie", "fault",
     "raw", "raw_add", "new_data", "packet_beats", "name",
-    "preload", "after_reset", "complete", "inject", "desc_read_err",
+    "preload", "after_reset", "complete", "inject", "desc_read_err", "block_snr_db",
 }
 
 # Error responses the model places on bursts of one job, by the memory model's counter
@@ -143,6 +149,24 @@ def _llrs_from_bits(tx_bits, spec, rng):
     return np.clip(np.round(llr * spec["llr_unit"]), -128, 127).astype(np.int64)
 
 
+def _block_llrs(tx_bits, spec, p, rng, index):
+    """LLRs of the transport block, with the noise of each block from block_snr_db when given."""
+    levels = spec.get("block_snr_db")
+    if levels is None:
+        return _llrs_from_bits(tx_bits, spec, rng)
+    if len(levels) != p.C:
+        raise ValueError(f"job {index}: block_snr_db lists {len(levels)} blocks, C is {p.C}")
+
+    # A null entry gives the block noiseless LLRs
+    parts = []
+    start = 0
+    for r, snr in enumerate(levels):
+        block = dict(spec, snr_db=snr, error_free=int(snr is None))
+        parts.append(_llrs_from_bits(tx_bits[start:start + p.E(r)], block, rng))
+        start += p.E(r)
+    return np.concatenate(parts)
+
+
 def _packet_lanes(llrs, beats, rng):
     """Pad or cut the LLRs to whole beats; unused lanes carry random values."""
     lanes = rng.integers(-128, 128, beats * BEAT_LLRS)
@@ -197,10 +221,11 @@ def random_jobs(settings):
 
 
 class CaseBuilder:
-    def __init__(self, case, name):
+    def __init__(self, case, name, build="default"):
         self.name = name
         self.config = dict(CONFIG_DEFAULTS)
         self.config.update(case.get("config") or {})
+        self.config.update(BUILD_CONFIG[build])
         self.case = case
         self.seed = int(self.config["seed"])
         defaults = case.get("defaults") or {}
@@ -214,7 +239,7 @@ class CaseBuilder:
     # Addresses
     def _layout(self, descs):
         num = len(descs)
-        self.desc_size = max(int(self.config.get("desc_size", 0)), num + 1)
+        self.desc_size = int(self.config.get("desc_size", 0)) or num + 1
         self.cmpl_size = int(self.config.get("cmpl_size", 0)) or num + 1
         self.desc_base = DESC_BASE
         self.cmpl_base = _align(self.desc_base + DESC_BYTES * self.desc_size) + PAGE
@@ -294,7 +319,7 @@ class CaseBuilder:
                 _, coded = encode_tb(bits, p.bg)
             processes[pid] = (desc.ndi, (desc.bg2, desc.tbs), bits, (p.bg, coded))
             tx = rate_match_tb(coded, p, desc)
-            llrs = _llrs_from_bits(tx, spec, rng)
+            llrs = _block_llrs(tx, spec, p, rng, k)
             beats = -(-p.G // BEAT_LLRS)
             if spec.get("fault") == "short":
                 beats = max(1, beats - int(spec["fault_beats"]))
@@ -337,8 +362,14 @@ class CaseBuilder:
                 raise ValueError("a soft-reset case runs with serial 0")
             if not self.main or not self.after:
                 raise ValueError("a soft-reset case needs jobs before and after the reset")
-            if not ("at_beat" in self.soft_reset) ^ ("at_harq_write" in self.soft_reset):
-                raise ValueError("soft_reset needs exactly one of at_beat and at_harq_write")
+            modes = [key for key in ("at_beat", "at_harq_write", "at_host") if key in self.soft_reset]
+            if len(modes) != 1:
+                raise ValueError("soft_reset needs exactly one of at_beat, at_harq_write and at_host")
+        self.refill = len(self.main) >= self.desc_size
+        if self.refill and self.soft_reset:
+            raise ValueError("a soft-reset case needs a descriptor ring larger than its jobs")
+        if self.after and len(self.after) >= self.desc_size:
+            raise ValueError("the jobs after the soft reset must fit the descriptor ring")
         for job in self.jobs:
             if (job.spec.get("inject") or job.spec.get("desc_read_err")) and job.phase != "main":
                 raise ValueError(f"job {job.index}: errors are injected only before any soft reset")
@@ -496,7 +527,9 @@ class CaseBuilder:
     def _run_soft_reset(self, model):
         cfg = self.soft_reset
         completed = [j for j in self.main if j.spec.get("complete")]
-        if "at_beat" in cfg:
+        if "at_host" in cfg:
+            self._run_host_soft_reset(model, cfg["at_host"])
+        elif "at_beat" in cfg:
             # The cut packet is that of job K (the first by default), and the jobs before it
             # complete before the reset; nothing after the cut packet is sent
             at_beat = int(cfg["at_beat"])
@@ -572,7 +605,7 @@ class CaseBuilder:
                 raise ValueError("completions before the reset must fill the completion ring")
             if completed and self.main.index(completed[-1]) + 1 != len(completed):
                 raise ValueError("jobs that complete before the reset come first")
-        if "at_beat" in cfg or completed or self.main[0] is target:
+        if "at_host" not in cfg and ("at_beat" in cfg or completed or self.main[0] is target):
             self.completions_before_reset = len(completed)
 
         # Jobs after the reset run from ring entry 0
@@ -583,6 +616,57 @@ class CaseBuilder:
                 self.uncertain.discard(job.desc.harq_addr)
             self._complete(model, job, "after the soft reset")
         self.soft_reset_lines.append(f"jobs_after_reset {len(self.after)}")
+
+    def _run_host_soft_reset(self, model, where):
+        """Soft reset while the last job before it has a host burst open; the others complete."""
+        kind = where.get("kind")
+        burst = int(where.get("burst", 1))
+        if kind not in ("fetch", "output", "completion"):
+            raise ValueError("soft_reset at_host kind must be fetch, output or completion")
+        if any(j.spec.get("complete") for j in self.main):
+            raise ValueError("soft_reset at_host completes the jobs before the last one by itself")
+        before, target = self.main[:-1], self.main[-1]
+        if not target.params.legal:
+            raise ValueError("the job cut at a host burst needs a legal descriptor")
+        outputs = 0
+        for job in before:
+            outcome = self._complete(model, job, "before the soft reset")
+            outputs += len(outcome.out_bursts)
+        pause = sum(j.beats for j in before)
+        if kind == "fetch":
+            # Its read data is dropped, so the job never starts
+            self.sent_main = list(before)
+            self.soft_reset_lines.append(f"soft_reset_at_desc_ar {len(self.main)}")
+            self.log.append(f"job {target.index} tag {target.desc.tag:#06x}: soft reset during "
+                            "its descriptor fetch")
+            self.completions_before_reset = len(before)
+        elif kind == "output":
+            if target.desc.harq_en:
+                raise ValueError("the job cut during its output writes must not use HARQ")
+            trial = Subsystem(model.z_max, model.compand_build, model.harq.copy())
+            outcome = trial.run(target.desc, target.packets[-1].llrs, self._cmpl_addr(target))
+            if not 1 <= burst < len(outcome.out_bursts):
+                raise ValueError(f"at_host output burst {burst} must leave a later burst of the "
+                                 f"{len(outcome.out_bursts)} unissued")
+            self.sent_main = list(self.main)
+            pause += target.beats
+            self.soft_reset_lines.append(f"soft_reset_at_out_aw {outputs + burst}")
+            self._log_job(target, outcome, f"cut at its output write {burst} of "
+                          f"{len(outcome.out_bursts)}, no completion")
+            self.completions_before_reset = len(before)
+        else:
+            # The open completion write finishes, so the job's output and entry are in memory
+            self.sent_main = list(self.main)
+            pause += target.beats
+            self._complete(model, target, "its completion write finishes in the soft reset")
+            self.soft_reset_lines.append(f"soft_reset_at_cmpl_aw {len(self.main)}")
+            self.completions_before_reset = len(self.main)
+        self.soft_reset_lines += [
+            f"soft_reset_pause_beat {pause}",
+            f"soft_reset_submit_first {len(before)}",
+        ]
+        if before:
+            self.soft_reset_lines.append(f"soft_reset_after_completions {len(before)}")
 
     def _expect_output(self, desc, outcome):
         data = np.frombuffer(outcome.out_bytes, dtype=np.uint8)
@@ -614,9 +698,14 @@ class CaseBuilder:
         total = 20000
         lat = max(self.config["host_lat"][1], self.config["harq_lat"][1])
         slow = 100.0 / max(10.0, 100.0 - float(self.config["backpressure"]))
+        write_hold = int(self.config.get("host_write_backpressure", 0))
+        if not 0 <= write_hold <= 99:
+            raise ValueError("host_write_backpressure must be 0 to 99 percent")
         for job in self.jobs:
             outcome = self.outcomes.get(job.index)
             total += job.beats * 2 + 8 * lat
+            if write_hold:
+                total += (-(-job.desc.tbs // 512) + 8) * 100 // (100 - write_hold)
             p = job.params
             blocks = outcome.blocks if outcome else []
             if not outcome and p.legal and job.phase != "preload":
@@ -650,6 +739,8 @@ class CaseBuilder:
             f"early_term_any {int(any(j.desc.early_term for j in self.jobs))}",
             f"irq_enable {int(cfg['irq_enable']):#x}",
         ]
+        if cfg.get("host_write_backpressure"):
+            lines.append(f"host_write_backpressure {int(cfg['host_write_backpressure'])}")
         if cfg.get("inject"):
             lines.append(f"inject {cfg['inject']}")
         for kind, index, owner, n in self.injects:
@@ -666,6 +757,12 @@ class CaseBuilder:
         lines += self.soft_reset_lines
         if self.completions_before_reset is not None:
             lines.append(f"completions_before_reset {self.completions_before_reset}")
+        if self.refill:
+            lines.append("desc_refill 1")
+        if cfg.get("irq_race"):
+            lines.append("irq_race 1")
+        if cfg.get("reg_delay_max") is not None:
+            lines.append(f"reg_delay_max {int(cfg['reg_delay_max'])}")
         if cfg.get("cmpl_hold_cycles"):
             lines.append(f"cmpl_hold_cycles {int(cfg['cmpl_hold_cycles'])}")
         lines.append(f"max_cycles {self._max_cycles()}")
@@ -678,8 +775,15 @@ class CaseBuilder:
         elif sim_args.exists():
             sim_args.unlink()
 
-        # Descriptor rings, before and after a soft reset
-        for name, jobs in (("host_init.hex", self.main), ("host_after_reset.hex", self.after)):
+        # Descriptor rings, before and after a soft reset. When the jobs outnumber the ring, the
+        # testbench writes each descriptor into its entry before its doorbell.
+        if self.refill:
+            with open(out / "descriptors.hex", "w") as f:
+                for job in self.main:
+                    addr = self.desc_base + DESC_BYTES * (job.ring % self.desc_size)
+                    f.write(f"{addr:016x} {beat_hex(job.desc.pack())}\n")
+        for name, jobs in (("host_init.hex", [] if self.refill else self.main),
+                           ("host_after_reset.hex", self.after)):
             ring = ByteMemory()
             for job in jobs:
                 ring.write(self.desc_base + DESC_BYTES * (job.ring % self.desc_size), job.desc.pack())
@@ -758,9 +862,9 @@ def _write_memory(path, mem, with_mask):
                 f.write(f"{addr:016x} {beat_hex(data)}\n")
 
 
-def generate(case, name, outdir, report=print):
+def generate(case, name, outdir, report=print, build="default"):
     """Build every file of a case into outdir and return the builder."""
-    builder = CaseBuilder(case, name)
+    builder = CaseBuilder(case, name, build)
     report(f"{name}: preparing {len(builder.specs)} jobs")
     builder.prepare()
     report(f"{name}: running the model")

@@ -1,12 +1,19 @@
 // Channel-buffer unit testbench
 
-module ym_chbuf_tb;
+module ym_chbuf_tb #(
+  parameter int unsigned DEC_CORES = 2,
+  parameter string NAME = "ym_chbuf"
+);
   import ym_pkg::*;
 
   localparam int unsigned Z_MAX = 384;
+  localparam int unsigned CORE_W = (DEC_CORES > 1) ? $clog2(DEC_CORES) : 1;
+  localparam int unsigned SIDES = DEC_CORES + 1;
+  localparam int unsigned ORDER_DEPTH = 2 * DEC_CORES;
   localparam int unsigned COL_BITS = Z_MAX * CH_W;
   localparam int unsigned LANES = WORD_POS;
-  localparam int unsigned WATCHDOG = 300000;
+  localparam int unsigned WATCHDOG = 600000;
+  localparam int unsigned KERNEL_PASSES_MAX = 40;
 
   // One code block as the HARQ unit hands it over, with its expected columns
   class block_c;
@@ -26,8 +33,15 @@ module ym_chbuf_tb;
     bit expect_early;
     bit early_release;
     int side;
+    int core;
+    int slot;
     bit released;
     longint rel_edge;
+    longint kern_edge;
+    longint take_edge;
+    longint hdr_edge;
+    int ext_words;
+    int kern_passes;
 
     function new(int index, int epoch, bit bg2, int zc, int fillers, int map_mode);
       int ncols;
@@ -52,8 +66,15 @@ module ym_chbuf_tb;
       blk.kernel_final = 1'($urandom_range(1));
       load_end = -1;
       side = -1;
+      core = -1;
+      slot = -1;
       released = 1'b0;
       rel_edge = -1;
+      kern_edge = -1;
+      take_edge = -1;
+      hdr_edge = -1;
+      ext_words = 0;
+      kern_passes = 0;
 
       // Stored or received columns
       rx = '0;
@@ -143,6 +164,17 @@ module ym_chbuf_tb;
     return value[CH_W-1:0];
   endfunction
 
+  // Decoder-side state of one local slot of a core
+  class slot_c;
+    block_c blk;
+    bit busy;
+    bit finishing;
+    int kq[$];
+    int eq[$];
+    int hold_left;
+    int fin_left;
+  endclass
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   logic srst_clear = 1'b0;
@@ -153,25 +185,31 @@ module ym_chbuf_tb;
   logic ch_word_valid;
   logic ch_word_ready;
   ym_word_t ch_word;
-  logic dec_blk_valid;
-  logic dec_blk_ready;
-  ym_dec_blk_t dec_blk;
-  logic rd0_en;
-  logic rd0_side;
-  logic [COL_W-1:0] rd0_col;
-  logic [COL_BITS-1:0] rd0_data;
-  logic rd1_en;
-  logic rd1_side;
-  logic [COL_W-1:0] rd1_col;
-  logic [COL_BITS-1:0] rd1_data;
-  logic dec_release;
-  logic dec_release_side;
-  logic [1:0] side_complete;
+  logic [DEC_CORES-1:0] core_idle;
+  bit [DEC_CORES-1:0] released_now;
+  logic [DEC_CORES-1:0] dec_blk_valid;
+  logic [DEC_CORES-1:0] dec_blk_ready;
+  ym_dec_blk_t dec_blk[DEC_CORES];
+  logic order_push;
+  logic [CORE_W-1:0] order_core;
+  logic order_full;
+  logic [DEC_CORES-1:0] rd0_en;
+  logic [DEC_CORES-1:0] rd0_side;
+  logic [COL_W-1:0] rd0_col[DEC_CORES];
+  logic [COL_BITS-1:0] rd0_data[DEC_CORES];
+  logic [DEC_CORES-1:0] rd1_en;
+  logic [DEC_CORES-1:0] rd1_side;
+  logic [COL_W-1:0] rd1_col[DEC_CORES];
+  logic [COL_BITS-1:0] rd1_data[DEC_CORES];
+  logic [DEC_CORES-1:0] dec_release;
+  logic [DEC_CORES-1:0] dec_release_side;
+  logic [1:0] side_complete[DEC_CORES];
 
   always #1.5 clk = !clk;
 
   ym_chbuf #(
-    .Z_MAX(Z_MAX)
+    .Z_MAX(Z_MAX),
+    .DEC_CORES(DEC_CORES)
   ) u_dut (
     .i_clk(clk),
     .i_rst_n(rst_n),
@@ -185,6 +223,9 @@ module ym_chbuf_tb;
     .o_dec_blk_valid(dec_blk_valid),
     .i_dec_blk_ready(dec_blk_ready),
     .o_dec_blk(dec_blk),
+    .o_order_push(order_push),
+    .o_order_core(order_core),
+    .i_order_full(order_full),
     .i_ch_rd0_en(rd0_en),
     .i_ch_rd0_side(rd0_side),
     .i_ch_rd0_col(rd0_col),
@@ -202,6 +243,7 @@ module ym_chbuf_tb;
   block_c hdr_q[$];
   block_c word_q[$];
   block_c exp_q[$];
+  block_c order_q[$];
   int epoch;
   int errors;
   int blocks_made;
@@ -210,20 +252,26 @@ module ym_chbuf_tb;
   int stall_pct;
   int dec_stall_pct;
   int accept_stall_pct;
-  int hold_min;
-  int hold_max;
+  int out_stall_pct;
+  bit out_hold;
+  int hold_min[DEC_CORES];
+  int hold_max[DEC_CORES];
   bit quiesce;
   longint cycle;
-  int both_held_stalls;
+  int pool_full_stalls;
   int word_idx;
   int gap_left;
   int gap_pct;
   int early_release_pct;
   int kernel_offers;
   int early_releases;
+  int overlap_reads;
   int complete_checks;
-  bit srst_on_kernel_offer;
-  bit srst_request;
+  int full_holds;
+  int core_blocks[DEC_CORES];
+  int both_idle_offers;
+  int busy_skips;
+  int offer_wait;
 
   function automatic bit chance(int pct);
     return ($urandom_range(99) < pct);
@@ -261,8 +309,9 @@ module ym_chbuf_tb;
     add_block(bg2, zc, chance(25) ? 0 : $urandom_range(room), $urandom_range(3));
   endtask
 
-  // A kernel-final block with extension columns and a pause after its kernel,
-  // taken by an idle decoder
+  // A kernel-final block with extension columns and a pause after its kernel.
+  // Unless it is released early, its core reads the kernel columns again and
+  // again until the side is complete, as pre-iterations do.
   task automatic add_early_block(bit early_release);
     block_c b;
     b = new(blocks_made, epoch, 1'($urandom_range(1)), Z_MAX, $urandom_range(300), 1);
@@ -283,52 +332,81 @@ module ym_chbuf_tb;
     q = keep;
   endfunction
 
-  // Block in each side and the side the next block loads into
-  block_c side_blk[2];
-  int next_load_side;
+  // Pool model: the block in each side and the block being loaded
+  block_c side_blk[SIDES];
+  block_c load_blk;
 
-  // Check that a side takes a new block only after the last one was loaded and
-  // released, in the cycle after the later of the two took effect at the earliest
-  task automatic check_intake(block_c b);
-    block_c prev;
-    longint free_edge;
-    b.side = next_load_side;
-    prev = side_blk[b.side];
-    if (prev != null) begin
-      if (!prev.loaded || !prev.released) begin
-        fail($sformatf(
-             "block %0d loads into side %0d before block %0d was loaded and released",
-             b.index,
-             b.side,
-             prev.index
-             ));
-      end else begin
-        free_edge = (prev.load_end > prev.rel_edge) ? prev.load_end : prev.rel_edge;
-        if (cycle < free_edge + 2) begin
-          fail($sformatf(
-               "block %0d loads into side %0d at cycle %0d, before it was freed", b.index, b.side, cycle));
-        end
-      end
-    end
-    side_blk[b.side] = b;
-    next_load_side = 1 - next_load_side;
-  endtask
+  // A side is free from the second cycle after both its load end and its
+  // release took effect
+  function automatic bit side_free(int s);
+    block_c b;
+    b = side_blk[s];
+    if (b == null) return 1'b1;
+    if (!b.loaded || !b.released) return 1'b0;
+    return cycle >= ((b.load_end > b.rel_edge) ? b.load_end : b.rel_edge) + 2;
+  endfunction
 
-  // Block header driver
+  function automatic int lowest_free_side();
+    for (int s = 0; s < SIDES; s++) if (side_free(s)) return s;
+    return -1;
+  endfunction
+
+  function automatic bit loader_busy();
+    return load_blk != null && !(load_blk.loaded && load_blk.load_end < cycle);
+  endfunction
+
+  // Side states of the buffer, probed because the ports show no pool side
+  logic [SIDES-1:0] dut_free;
+  logic [SIDES-1:0] dut_load;
+
+  for (genvar s = 0; s < SIDES; s++) begin : g_probe
+    assign dut_free[s] = (u_dut.side_state_r[s].name() == "SIDE_FREE");
+    assign dut_load[s] = (u_dut.side_state_r[s].name() == "SIDE_LOAD");
+  end
+
+  // Block header driver and pool model, compared with the side states
   always @(posedge clk) begin
     if (!rst_n) begin
       ch_blk_valid <= 1'b0;
-      side_blk = '{null, null};
-      next_load_side = 0;
+      foreach (side_blk[s]) side_blk[s] = null;
+      load_blk = null;
     end else begin
+      for (int s = 0; s < SIDES; s++) begin
+        if (dut_free[s] !== side_free(s)) begin
+          fail($sformatf("side %0d: free %b at cycle %0d, expected %b", s, dut_free[s], cycle, side_free(s)));
+        end
+      end
+      if (load_blk != null && load_blk.hdr_edge == cycle - 1 && !dut_load[load_blk.side]) begin
+        fail($sformatf("block %0d not loading into side %0d", load_blk.index, load_blk.side));
+      end
       if (srst_clear) begin
         flush_old(hdr_q);
         ch_blk_valid <= 1'b0;
-        side_blk = '{null, null};
-        next_load_side = 0;
-      end else if (ch_blk_valid && ch_blk_ready) begin
-        check_intake(hdr_q.pop_front());
-        ch_blk_valid <= 1'b0;
+        foreach (side_blk[s]) side_blk[s] = null;
+        load_blk = null;
+      end else begin
+        if (ch_blk_valid && !ch_blk_ready) begin
+          if (!loader_busy() && lowest_free_side() >= 0) begin
+            fail($sformatf("block header refused at cycle %0d with side %0d free", cycle, lowest_free_side()
+                 ));
+          end
+          if (lowest_free_side() < 0) pool_full_stalls++;
+        end
+        if (ch_blk_valid && ch_blk_ready) begin
+          block_c b;
+          b = hdr_q.pop_front();
+          b.side = lowest_free_side();
+          b.hdr_edge = cycle;
+          if (loader_busy())
+            fail($sformatf("block %0d taken while block %0d loads", b.index, load_blk.index));
+          if (b.side < 0) begin
+            fail($sformatf("block %0d taken at cycle %0d with no side free", b.index, cycle));
+          end else begin
+            side_blk[b.side] = b;
+          end
+          load_blk = b;
+          ch_blk_valid <= 1'b0;
+        end
       end
       if ((srst_clear || !ch_blk_valid || ch_blk_ready) && hdr_q.size() != 0 && !quiesce && !chance(
               stall_pct
@@ -353,9 +431,11 @@ module ym_chbuf_tb;
         gap_left = 0;
         ch_word_valid <= 1'b0;
       end else if (ch_word_valid && ch_word_ready) begin
+        if (word_idx >= word_q[0].kern_words) word_q[0].ext_words++;
         word_idx++;
         if (word_idx == word_q[0].kern_words) begin
           word_q[0].kern_done = 1'b1;
+          word_q[0].kern_edge = cycle;
           if (word_idx < word_q[0].words.size()) gap_left = word_q[0].gap;
         end
         if (word_idx == word_q[0].words.size()) begin
@@ -378,21 +458,23 @@ module ym_chbuf_tb;
     end
   end
 
-  // Decoder model: takes up to two sides, reads every kernel column twice at
-  // once and every extension column twice once its side is complete, holds the
-  // side and releases it. A block that passes in its pre-iteration is released
-  // after its kernel reads, whether its load has ended or not.
-  block_c held_blk[2];
-  bit held[2];
-  int kq[2][$];
-  int eq[2][$];
-  int hold_left[2];
-  bit chk0_v[2];
-  bit chk1_v[2];
-  logic [COL_BITS-1:0] chk0_exp[2];
-  logic [COL_BITS-1:0] chk1_exp[2];
-  int chk0_col[2];
-  int chk1_col[2];
+  // Core models. Each core takes a block into its next local slot, reads
+  // every kernel column twice at once and every extension column twice once
+  // its slot is complete, from any slot it holds, and releases the slot after
+  // a hold time. A core counts as idle for the dispatch once it has released
+  // every slot it holds.
+  slot_c slots[DEC_CORES][2];
+  int next_slot[DEC_CORES];
+  bit chk0_v[DEC_CORES][2];
+  bit chk1_v[DEC_CORES][2];
+  logic [COL_BITS-1:0] chk0_exp[DEC_CORES][2];
+  logic [COL_BITS-1:0] chk1_exp[DEC_CORES][2];
+  int chk0_col[DEC_CORES][2];
+  int chk1_col[DEC_CORES][2];
+  logic [DEC_CORES-1:0] valid_prev;
+  logic [DEC_CORES-1:0] wait_prev;
+  logic [DEC_CORES-1:0] idle_prev;
+  ym_dec_blk_t blk_prev[DEC_CORES];
 
   task automatic shuffle_into(ref int q[$], input int lo, input int hi, input logic [CB_COLS-1:0] cols);
     int list[$];
@@ -403,182 +485,313 @@ module ym_chbuf_tb;
     q = list;
   endtask
 
-  // A side is complete from the second cycle after its last word was taken
-  // until the release of a complete side takes effect
-  function automatic bit complete_expected(int s);
-    block_c b;
-    b = side_blk[s];
-    if (b == null || !b.loaded || cycle < b.load_end + 2) return 1'b0;
-    if (b.released && cycle > b.rel_edge + 1) return 1'b0;
-    return 1'b1;
-  endfunction
-
   function automatic bit loaded_before(block_c b);
     return b.loaded && b.load_end < cycle;
   endfunction
 
+  // A local slot is complete from the cycle after its dispatch and the
+  // second cycle after the last word, until its release takes effect
+  function automatic bit complete_expected(int c, int l);
+    block_c b;
+    b = slots[c][l].blk;
+    if (b == null || cycle < b.take_edge + 1) return 1'b0;
+    if (!b.loaded || cycle < b.load_end + 2) return 1'b0;
+    if (b.released && cycle > b.rel_edge + 1) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // The head block may be offered from the second cycle after its kernel or
+  // its last word arrived
+  function automatic bit head_offerable();
+    block_c b;
+    if (exp_q.size() == 0) return 1'b0;
+    b = exp_q[0];
+    if (b.loaded && cycle >= b.load_end + 2) return 1'b1;
+    return b.blk.kernel_final && b.kern_done && cycle >= b.kern_edge + 2;
+  endfunction
+
+  function automatic int busy_slots(int c);
+    return int'(slots[c][0].busy) + int'(slots[c][1].busy);
+  endfunction
+
+  // A core is eligible once the channel buffer has seen the release of every side it holds
+  function automatic bit model_idle(int c);
+    return busy_slots(c) == 0 && !released_now[c];
+  endfunction
+
+  // Take a block into the next local slot of core c
+  task automatic take_block(int c);
+    block_c b;
+    slot_c slot;
+    int l;
+    l = int'(dec_blk[c].side);
+    if (l != next_slot[c])
+      fail($sformatf("core %0d: block on local slot %0d, expected %0d", c, l, next_slot[c]));
+    next_slot[c] = 1 - next_slot[c];
+    if (exp_q.size() == 0) begin
+      fail("block dispatched with no block expected");
+      return;
+    end
+    b = exp_q.pop_front();
+    slot = slots[c][l];
+    if (!loaded_before(b)) begin
+      if (!b.blk.kernel_final) begin
+        fail($sformatf("block %0d dispatched before its last word", b.index));
+      end else if (!b.kern_done) begin
+        fail($sformatf("block %0d dispatched before its kernel columns", b.index));
+      end else begin
+        kernel_offers++;
+      end
+    end else if (b.expect_early) begin
+      fail($sformatf("kernel-final block %0d not offered before its load ended", b.index));
+    end
+    if (slot.busy) fail($sformatf("core %0d: local slot %0d dispatched while held", c, l));
+    if (dec_blk[c].ctx !== b.blk.ctx) fail($sformatf("block %0d: context differs", b.index));
+    if (dec_blk[c].active_ext !== b.active_ext) begin
+      fail($sformatf("block %0d: active_ext %h, expected %h", b.index, dec_blk[c].active_ext, b.active_ext));
+    end
+    if (dec_blk[c].kernel_final !== b.blk.kernel_final)
+      fail($sformatf("block %0d: kernel_final differs", b.index));
+    b.core = c;
+    b.slot = l;
+    b.take_edge = cycle;
+    slot.blk = b;
+    slot.busy = 1'b1;
+    slot.finishing = 1'b0;
+    shuffle_into(slot.kq, 0, b.kern_cols, b.cols);
+    shuffle_into(slot.eq, b.kern_cols, CB_COLS, b.cols);
+    if (b.early_release) slot.eq.delete();
+    slot.hold_left = $urandom_range(hold_min[c], hold_max[c]);
+    slot.fin_left = $urandom_range(3);
+    core_blocks[c]++;
+    order_q.push_back(b);
+  endtask
+
+  // Issue at most one read per port and core, and one release per core
+  task automatic run_core(int c);
+    int first;
+    rd0_en[c] <= 1'b0;
+    rd1_en[c] <= 1'b0;
+    dec_release[c] <= 1'b0;
+    released_now[c] = 1'b0;
+    first = int'($urandom_range(1));
+    for (int k = 0; k < 2; k++) begin
+      int l;
+      slot_c slot;
+      l = k ^ first;
+      slot = slots[c][l];
+      if (!slot.busy || slot.finishing) continue;
+      if (slot.kq.size() == 0 && slot.blk.expect_early && !slot.blk.early_release &&
+          !side_complete[c][l] &&
+          slot.blk.kern_passes < KERNEL_PASSES_MAX) begin
+        shuffle_into(slot.kq, 0, slot.blk.kern_cols, slot.blk.cols);
+        slot.blk.kern_passes++;
+      end
+      if (!chk0_v[c][0] && slot.kq.size() != 0 && !chance(dec_stall_pct)) begin
+        int col;
+        col = slot.kq.pop_front();
+        rd0_en[c] <= 1'b1;
+        rd0_side[c] <= 1'(l);
+        rd0_col[c] <= COL_W'(col);
+        chk0_v[c][0] = 1'b1;
+        chk0_exp[c][0] = slot.blk.exp_col[col];
+        chk0_col[c][0] = col;
+        if (slot.blk.ext_words != 0 && !slot.blk.loaded) overlap_reads++;
+      end
+      if (!chk1_v[c][0] && slot.eq.size() != 0 && side_complete[c][l] && !chance(dec_stall_pct)) begin
+        int col;
+        col = slot.eq.pop_front();
+        rd1_en[c] <= 1'b1;
+        rd1_side[c] <= 1'(l);
+        rd1_col[c] <= COL_W'(col);
+        chk1_v[c][0] = 1'b1;
+        chk1_exp[c][0] = slot.blk.exp_col[col];
+        chk1_col[c][0] = col;
+      end
+    end
+
+    // Hold, then finish without reads, then release
+    for (int l = 0; l < 2; l++) begin
+      slot_c slot;
+      slot = slots[c][l];
+      if (!slot.busy || slot.kq.size() != 0 || slot.eq.size() != 0) continue;
+      if (!slot.finishing) begin
+        if (slot.hold_left > 0) slot.hold_left--;
+        else slot.finishing = 1'b1;
+      end else if (slot.fin_left > 0) begin
+        slot.fin_left--;
+      end else begin
+        dec_release[c] <= 1'b1;
+        dec_release_side[c] <= 1'(l);
+        released_now[c] = 1'b1;
+        slot.busy = 1'b0;
+        slot.finishing = 1'b0;
+        slot.blk.released = 1'b1;
+        slot.blk.rel_edge = cycle;
+        if (!slot.blk.loaded) early_releases++;
+        blocks_checked++;
+        break;
+      end
+    end
+  endtask
+
   always @(posedge clk) begin
     if (!rst_n || srst_clear) begin
-      dec_blk_ready <= 1'b0;
-      rd0_en <= 1'b0;
-      rd1_en <= 1'b0;
-      rd0_side <= 1'b0;
-      rd1_side <= 1'b0;
-      rd0_col <= '0;
-      rd1_col <= '0;
-      dec_release <= 1'b0;
-      dec_release_side <= 1'b0;
-      held = '{1'b0, 1'b0};
-      chk0_v = '{1'b0, 1'b0};
-      chk1_v = '{1'b0, 1'b0};
+      dec_blk_ready <= '0;
+      rd0_en <= '0;
+      rd1_en <= '0;
+      rd0_side <= '0;
+      rd1_side <= '0;
+      dec_release <= '0;
+      dec_release_side <= '0;
+      core_idle <= '1;
+      order_full <= 1'b0;
+      for (int c = 0; c < DEC_CORES; c++) begin
+        rd0_col[c] <= '0;
+        rd1_col[c] <= '0;
+        next_slot[c] = 0;
+        for (int l = 0; l < 2; l++) begin
+          slots[c][l].blk = null;
+          slots[c][l].busy = 1'b0;
+          slots[c][l].finishing = 1'b0;
+          chk0_v[c][l] = 1'b0;
+          chk1_v[c][l] = 1'b0;
+        end
+      end
+      order_q.delete();
+      valid_prev = '0;
+      wait_prev = '0;
+      idle_prev = '1;
+      offer_wait = 0;
       if (srst_clear) flush_old(exp_q);
     end else begin
-      int held_count;
-      int first;
+      int takes;
 
-      // A decoder that holds both sides, both loaded, blocks the loader
-      if (held[0] && held[1]) begin
-        if (dec_blk_valid) fail("side offered while the decoder holds both");
-        if (loaded_before(held_blk[0]) && loaded_before(held_blk[1])) begin
-          if (ch_word_valid && ch_word_ready) fail("word accepted while the decoder holds both sides");
-          if (ch_blk_valid && ch_blk_ready) fail("block accepted while the decoder holds both sides");
-          if (ch_blk_valid) both_held_stalls++;
+      // One offer at a time, never toward a full order queue, and held with
+      // its payload until taken
+      if (!$onehot0(dec_blk_valid)) fail($sformatf("offers to several cores: %b", dec_blk_valid));
+      if (dec_blk_valid != '0 && order_full) fail("block offered while the order queue is full");
+      for (int c = 0; c < DEC_CORES; c++) begin
+        if (wait_prev[c] && (!dec_blk_valid[c] || dec_blk[c] !== blk_prev[c])) begin
+          fail($sformatf("core %0d: offer withdrawn or changed before it was taken", c));
+        end
+        if (dec_blk_valid[c] && busy_slots(c) == 2)
+          fail($sformatf("core %0d: offered while holding two blocks", c));
+      end
+
+      // A new offer goes to the idle core with the lowest index
+      if (dec_blk_valid != '0 && valid_prev == '0) begin
+        for (int c = 0; c < DEC_CORES; c++) begin
+          if (!dec_blk_valid[c]) continue;
+          if (DEC_CORES > 1 && !idle_prev[c]) fail($sformatf("block offered to busy core %0d", c));
+          for (int d = 0; d < c; d++) begin
+            if (DEC_CORES > 1 && idle_prev[d])
+              fail($sformatf("block offered to core %0d while core %0d was idle", c, d));
+          end
+          if (DEC_CORES > 1 && idle_prev == '1) both_idle_offers++;
+          if (DEC_CORES > 1 && !idle_prev[0]) busy_skips++;
         end
       end
 
-      // Complete flags
-      for (int s = 0; s < 2; s++) begin
-        if (side_complete[s] !== complete_expected(s)) begin
-          fail($sformatf(
-               "side %0d: complete flag %b at cycle %0d, expected %b",
-               s,
-               side_complete[s],
-               cycle,
-               complete_expected(
-                   s
-               )
-               ));
+      // An offerable head block waits for no more than the lock cycle
+      if (head_offerable() && !order_full && dec_blk_valid == '0 && (DEC_CORES == 1 || core_idle != '0)) begin
+        offer_wait++;
+        if (offer_wait > 3) fail($sformatf("block %0d not offered at cycle %0d", exp_q[0].index, cycle));
+      end else begin
+        offer_wait = 0;
+      end
+      if (head_offerable() && order_full && dec_blk_valid == '0) full_holds++;
+
+      // Complete flags of every local slot
+      for (int c = 0; c < DEC_CORES; c++) begin
+        for (int l = 0; l < 2; l++) begin
+          if (side_complete[c][l] !== complete_expected(c, l)) begin
+            fail($sformatf(
+                 "core %0d slot %0d: complete flag %b at cycle %0d, expected %b",
+                 c,
+                 l,
+                 side_complete[c][l],
+                 cycle,
+                 complete_expected(
+                     c, l
+                 )
+                 ));
+          end
         end
       end
       complete_checks++;
 
       // Check read data one cycle after the enable
-      if (chk0_v[1] && rd0_data !== chk0_exp[1]) begin
-        fail($sformatf("kernel port: column %0d differs from the model", chk0_col[1]));
-      end
-      if (chk1_v[1] && rd1_data !== chk1_exp[1]) begin
-        fail($sformatf("extension port: column %0d differs from the model", chk1_col[1]));
-      end
-      cols_checked += int'(chk0_v[1]) + int'(chk1_v[1]);
-      chk0_v[1] = chk0_v[0];
-      chk0_exp[1] = chk0_exp[0];
-      chk0_col[1] = chk0_col[0];
-      chk1_v[1] = chk1_v[0];
-      chk1_exp[1] = chk1_exp[0];
-      chk1_col[1] = chk1_col[0];
-      chk0_v[0] = 1'b0;
-      chk1_v[0] = 1'b0;
-
-      // Hand-over of a side, kernel-only for a kernel-final block
-      if (dec_blk_valid && dec_blk_ready) begin
-        block_c b;
-        int s;
-        s = int'(dec_blk.side);
-        if (exp_q.size() == 0) begin
-          fail("side handed over with no block expected");
-        end else begin
-          b = exp_q.pop_front();
-          if (s != b.side)
-            fail($sformatf("block %0d handed over on side %0d, loaded into %0d", b.index, s, b.side));
-          if (!loaded_before(b)) begin
-            if (!b.blk.kernel_final) begin
-              fail($sformatf("block %0d handed over before its last word", b.index));
-            end else if (!b.kern_done) begin
-              fail($sformatf("block %0d handed over before its kernel columns", b.index));
-            end else begin
-              kernel_offers++;
-            end
-          end else if (b.expect_early) begin
-            fail($sformatf("kernel-final block %0d not offered before its load ended", b.index));
-          end
-          if (held[s]) fail($sformatf("side %0d handed over while the decoder holds it", s));
-          if (dec_blk.ctx !== b.blk.ctx) fail($sformatf("block %0d: context differs", b.index));
-          if (dec_blk.active_ext !== b.active_ext) begin
-            fail($sformatf("block %0d: active_ext %h, expected %h", b.index, dec_blk.active_ext, b.active_ext
-                 ));
-          end
-          if (dec_blk.kernel_final !== b.blk.kernel_final) begin
-            fail($sformatf("block %0d: kernel_final differs", b.index));
-          end
-          held[s] = 1'b1;
-          held_blk[s] = b;
-          shuffle_into(kq[s], 0, b.kern_cols, b.cols);
-          shuffle_into(eq[s], b.kern_cols, CB_COLS, b.cols);
-          if (b.early_release) eq[s].delete();
-          hold_left[s] = $urandom_range(hold_min, hold_max);
+      for (int c = 0; c < DEC_CORES; c++) begin
+        if (chk0_v[c][1] && rd0_data[c] !== chk0_exp[c][1]) begin
+          fail($sformatf("core %0d kernel port: column %0d differs from the model", c, chk0_col[c][1]));
         end
+        if (chk1_v[c][1] && rd1_data[c] !== chk1_exp[c][1]) begin
+          fail($sformatf("core %0d extension port: column %0d differs from the model", c, chk1_col[c][1]));
+        end
+        cols_checked += int'(chk0_v[c][1]) + int'(chk1_v[c][1]);
+        chk0_v[c][1] = chk0_v[c][0];
+        chk0_exp[c][1] = chk0_exp[c][0];
+        chk0_col[c][1] = chk0_col[c][0];
+        chk1_v[c][1] = chk1_v[c][0];
+        chk1_exp[c][1] = chk1_exp[c][0];
+        chk1_col[c][1] = chk1_col[c][0];
+        chk0_v[c][0] = 1'b0;
+        chk1_v[c][0] = 1'b0;
       end
 
-      // Issue reads, at most one per port, from any side held. The extension
-      // port waits for the side to be complete.
-      dec_release <= 1'b0;
-      rd0_en <= 1'b0;
-      rd1_en <= 1'b0;
-      first = int'($urandom_range(1));
-      for (int k = 0; k < 2; k++) begin
-        int s;
-        s = k ^ first;
-        if (!held[s]) continue;
-        if (!chk0_v[0] && kq[s].size() != 0 && !chance(dec_stall_pct)) begin
-          int c;
-          c = kq[s].pop_front();
-          rd0_en <= 1'b1;
-          rd0_side <= 1'(s);
-          rd0_col <= COL_W'(c);
-          chk0_v[0] = 1'b1;
-          chk0_exp[0] = held_blk[s].exp_col[c];
-          chk0_col[0] = c;
-        end
-        if (!chk1_v[0] && eq[s].size() != 0 && side_complete[s] && !chance(dec_stall_pct)) begin
-          int c;
-          c = eq[s].pop_front();
-          rd1_en <= 1'b1;
-          rd1_side <= 1'(s);
-          rd1_col <= COL_W'(c);
-          chk1_v[0] = 1'b1;
-          chk1_exp[0] = held_blk[s].exp_col[c];
-          chk1_col[0] = c;
-        end
+      // The output takes the oldest block once its core has released it
+      if (order_q.size() != 0 && order_q[0].released && !out_hold && !chance(out_stall_pct)) begin
+        void'(order_q.pop_front());
       end
 
-      // Release a side once its reads are issued and its hold time is over
-      for (int s = 0; s < 2; s++) begin
-        if (held[s] && kq[s].size() == 0 && eq[s].size() == 0) begin
-          if (hold_left[s] > 0) begin
-            hold_left[s]--;
-          end else if (!dec_release) begin
-            dec_release <= 1'b1;
-            dec_release_side <= 1'(s);
-            held[s] = 1'b0;
-            held_blk[s].released = 1'b1;
-            held_blk[s].rel_edge = cycle;
-            if (!held_blk[s].loaded) early_releases++;
-            blocks_checked++;
-            break;
+      // Dispatch, with one order push naming the core
+      takes = 0;
+      for (int c = 0; c < DEC_CORES; c++) begin
+        if (dec_blk_valid[c] && dec_blk_ready[c]) begin
+          takes++;
+          if (!order_push || order_core !== CORE_W'(c)) begin
+            fail($sformatf(
+                 "dispatch to core %0d without its order push (%b, core %0d)", c, order_push, order_core));
           end
+          take_block(c);
         end
       end
+      if (order_push && takes == 0) fail("order push without a dispatch");
+      if (order_q.size() > ORDER_DEPTH) fail("order queue overflow");
 
-      held_count = int'(held[0]) + int'(held[1]);
-      dec_blk_ready <= (held_count < 2) ? !chance(accept_stall_pct) : chance(50);
+      for (int c = 0; c < DEC_CORES; c++) run_core(c);
+
+      // Inputs of the next cycle
+      for (int c = 0; c < DEC_CORES; c++) begin
+        core_idle[c] <= model_idle(c);
+        dec_blk_ready[c] <= (busy_slots(c) < 2) ? !chance(accept_stall_pct) : chance(50);
+        wait_prev[c] = dec_blk_valid[c] && !dec_blk_ready[c];
+        blk_prev[c] = dec_blk[c];
+      end
+      order_full <= (order_q.size() >= ORDER_DEPTH);
+      valid_prev = dec_blk_valid;
+      idle_prev = core_idle;
     end
   end
 
   always @(posedge clk) if (rst_n) cycle <= cycle + 1;
 
-  // Wait until every queued block has been read and released
+  function automatic bit cores_busy();
+    for (int c = 0; c < DEC_CORES; c++) if (busy_slots(c) != 0) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Wait until every queued block has been read, released and taken out
   task automatic drain_all();
-    while (exp_q.size() != 0 || held[0] || held[1]) @(posedge clk);
+    while (exp_q.size() != 0 || cores_busy() || order_q.size() != 0) @(posedge clk);
+  endtask
+
+  task automatic set_hold(int lo, int hi);
+    for (int c = 0; c < DEC_CORES; c++) begin
+      hold_min[c] = lo;
+      hold_max[c] = hi;
+    end
   endtask
 
   // Quiesce, clear for one cycle and queue new blocks, so that the first is
@@ -600,17 +813,19 @@ module ym_chbuf_tb;
       fail("block header not taken in the first cycle after the soft reset");
   endtask
 
-  // True while the decoder holds a side whose block is still loading
+  // True while a core holds a slot whose block is still loading
   function automatic bit kernel_only_held();
-    for (int s = 0; s < 2; s++) begin
-      if (held[s] && !held_blk[s].loaded) return 1'b1;
+    for (int c = 0; c < DEC_CORES; c++) begin
+      for (int l = 0; l < 2; l++) begin
+        if (slots[c][l].busy && !slots[c][l].blk.loaded) return 1'b1;
+      end
     end
     return 1'b0;
   endfunction
 
-  // True while a side released by the decoder is still loading
+  // True while a side released by its core is still loading
   function automatic bit released_loading();
-    for (int s = 0; s < 2; s++) begin
+    for (int s = 0; s < SIDES; s++) begin
       if (side_blk[s] != null && side_blk[s].released && !side_blk[s].loaded) return 1'b1;
     end
     return 1'b0;
@@ -621,10 +836,14 @@ module ym_chbuf_tb;
     blocks_made = 0;
     blocks_checked = 0;
     cols_checked = 0;
-    both_held_stalls = 0;
+    pool_full_stalls = 0;
     kernel_offers = 0;
     early_releases = 0;
+    overlap_reads = 0;
     complete_checks = 0;
+    full_holds = 0;
+    both_idle_offers = 0;
+    busy_skips = 0;
     gap_pct = 0;
     early_release_pct = 0;
     cycle = 0;
@@ -633,13 +852,18 @@ module ym_chbuf_tb;
     stall_pct = 0;
     dec_stall_pct = 0;
     accept_stall_pct = 0;
-    hold_min = 0;
-    hold_max = 0;
+    out_stall_pct = 0;
+    out_hold = 1'b0;
+    for (int c = 0; c < DEC_CORES; c++) begin
+      core_blocks[c] = 0;
+      for (int l = 0; l < 2; l++) slots[c][l] = new();
+    end
+    set_hold(0, 0);
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
 
     // Lifting sizes 2, 15, 208 and the largest with both graphs, at full rate
-    $display("phase 1: directed lifting sizes, full rate");
+    $display("phase 1: directed lifting sizes, full rate, %0d cores", DEC_CORES);
     add_block(1'b0, 2, 0, 1);
     add_block(1'b1, 2, 5, 1);
     add_block(1'b0, 15, 37, 3);
@@ -654,50 +878,50 @@ module ym_chbuf_tb;
     drain_all();
     $display("phase 1 done at cycle %0d, %0d blocks", cycle, blocks_checked);
 
-    // Random sizes with backpressure on both sides, pauses after the kernel
-    // and releases in the pre-iteration
+    // Random sizes with backpressure everywhere, pauses after the kernel and
+    // releases in the pre-iteration
     $display("phase 2: random blocks, random stalls");
     stall_pct = 30;
     dec_stall_pct = 30;
     accept_stall_pct = 30;
-    hold_max = 20;
+    out_stall_pct = 30;
+    set_hold(0, 20);
     gap_pct = 40;
     early_release_pct = 40;
     for (int i = 0; i < 24; i++) add_random_block();
     drain_all();
     $display("phase 2 done at cycle %0d, %0d blocks", cycle, blocks_checked);
 
-    // A slow decoder holds both sides while blocks wait upstream
-    $display("phase 3: decoder holds both sides");
+    // Slow cores hold every side while blocks wait upstream
+    $display("phase 3: cores hold every side");
     gap_pct = 0;
     early_release_pct = 0;
     stall_pct = 10;
     dec_stall_pct = 0;
-    hold_min = 150;
-    hold_max = 300;
-    for (int i = 0; i < 6; i++) add_random_block();
+    out_stall_pct = 0;
+    set_hold(150, 300);
+    for (int i = 0; i < 8; i++) add_random_block();
     drain_all();
-    if (both_held_stalls == 0) fail("the loader never waited on a decoder holding both sides");
-    $display("phase 3 done at cycle %0d, loader waited %0d cycles", cycle, both_held_stalls);
+    if (pool_full_stalls == 0) fail("the loader never waited for a free side");
+    $display("phase 3 done at cycle %0d, loader waited %0d cycles", cycle, pool_full_stalls);
 
-    // A decoder slow to take a loaded side leaves both sides full
-    $display("phase 4: decoder slow to take a side");
-    hold_min = 0;
-    hold_max = 0;
+    // Cores slow to take a block leave every side full
+    $display("phase 4: cores slow to take a block");
+    set_hold(0, 0);
     accept_stall_pct = 98;
     for (int i = 0; i < 6; i++) add_random_block();
     drain_all();
     $display("phase 4 done at cycle %0d", cycle);
 
-    // Soft reset in mid-load while the decoder holds a side
+    // Soft reset in mid-load while the cores hold sides
     for (int round = 0; round < 3; round++) begin
       int cut;
       $display("phase 5.%0d: soft reset in mid-load", round);
       stall_pct = 20;
       dec_stall_pct = 20;
       accept_stall_pct = 20;
-      hold_min = 0;
-      hold_max = 400;
+      out_stall_pct = 20;
+      set_hold(0, 400);
       for (int i = 0; i < 4; i++) add_random_block();
       cut = $urandom_range(50, 700);
       repeat (cut) @(posedge clk);
@@ -707,22 +931,26 @@ module ym_chbuf_tb;
       $display("phase 5.%0d done at cycle %0d", round, cycle);
     end
 
-    // Kernel-final blocks paused after their kernel: each is handed over
-    // before its load ends and decoded while it loads
-    $display("phase 6: kernel-only hand-over, decode while loading");
+    // Kernel-final blocks paused after their kernel: each is dispatched
+    // before its load ends, and its kernel bank is read while the extension
+    // columns are written
+    $display("phase 6: kernel-only dispatch, kernel reads while the extension loads");
     stall_pct = 10;
     dec_stall_pct = 0;
     accept_stall_pct = 0;
-    hold_min = 0;
-    hold_max = 10;
+    out_stall_pct = 0;
+    set_hold(0, 10);
     for (int i = 0; i < 6; i++) begin
       int offers;
       offers = kernel_offers;
       add_early_block(1'b0);
       drain_all();
-      if (kernel_offers != offers + 1) fail("kernel-final block not handed over while loading");
+      if (kernel_offers != offers + 1) fail("kernel-final block not dispatched while loading");
     end
-    $display("phase 6 done at cycle %0d, %0d kernel-only hand-overs", cycle, kernel_offers);
+    if (overlap_reads == 0) fail("no kernel read while the extension columns were written");
+    $display(
+        "phase 6 done at cycle %0d, %0d kernel-only dispatches, %0d kernel reads during the extension load",
+        cycle, kernel_offers, overlap_reads);
 
     // Release in the pre-iteration while the side loads; the side is freed at
     // the load end and the blocks behind it wait for that
@@ -738,37 +966,73 @@ module ym_chbuf_tb;
     end
     $display("phase 7 done at cycle %0d, %0d releases while loading", cycle, early_releases);
 
-    // Soft reset while the decoder works on a kernel-only side, and while a
+    // Soft reset while a core works on a kernel-only side, and while a
     // released side is still loading
     for (int round = 0; round < 4; round++) begin
       $display("phase 8.%0d: soft reset with a kernel-only side", round);
       stall_pct = 10;
-      hold_min = 100;
-      hold_max = 100;
+      set_hold(100, 100);
       add_early_block(round[0]);
       add_random_block();
       if (round[0]) begin
-        wait (released_loading());
+        while (!released_loading()) @(posedge clk);
       end else begin
-        wait (kernel_only_held());
+        while (!kernel_only_held()) @(posedge clk);
       end
       repeat ($urandom_range(0, 10)) @(posedge clk);
       if (!(round[0] ? released_loading() : kernel_only_held())) fail("soft reset missed its side state");
-      hold_min = 0;
-      hold_max = 10;
+      set_hold(0, 10);
       soft_reset();
       stall_pct = 10;
       drain_all();
       $display("phase 8.%0d done at cycle %0d", round, cycle);
     end
 
+    // The output stops taking blocks: the order queue fills and dispatch
+    // holds until it drains
+    $display("phase 9: order queue full");
+    stall_pct = 0;
+    set_hold(0, 5);
+    out_hold = 1'b1;
+    for (int i = 0; i < 3 * SIDES; i++) add_random_block();
+    while (!order_full) @(posedge clk);
+    repeat (200) @(posedge clk);
+    out_hold = 1'b0;
+    drain_all();
+    if (full_holds == 0) fail("no block waited for a full order queue");
+    $display("phase 9 done at cycle %0d, %0d cycles held by a full order queue", cycle, full_holds);
+
+    // Cores of different speed: core 0 slow, the others fast. Blocks still
+    // leave in load order and go to the idle core with the lowest index.
+    $display("phase 10: cores of different speed");
+    stall_pct = 10;
+    accept_stall_pct = 10;
+    out_stall_pct = 10;
+    dec_stall_pct = 10;
+    gap_pct = 30;
+    early_release_pct = 30;
+    for (int c = 0; c < DEC_CORES; c++) begin
+      hold_min[c] = (c == 0) ? 200 : 0;
+      hold_max[c] = (c == 0) ? 400 : 30;
+    end
+    for (int i = 0; i < 30; i++) add_random_block();
+    drain_all();
+    for (int c = 0; c < DEC_CORES; c++) begin
+      if (core_blocks[c] == 0) fail($sformatf("core %0d never took a block", c));
+    end
+    if (DEC_CORES > 1 && (both_idle_offers == 0 || busy_skips == 0)) begin
+      fail("dispatch never chose between idle cores or skipped a busy one");
+    end
+    $display("phase 10 done at cycle %0d, %0d offers with every core idle, %0d past a busy core 0", cycle,
+             both_idle_offers, busy_skips);
+
     repeat (10) @(posedge clk);
+    if (kernel_offers == 0 || early_releases == 0) fail("no kernel-only dispatch or release while loading");
     if (errors != 0) $fatal(1, "%0d errors", errors);
-    if (kernel_offers == 0 || early_releases == 0) fail("no kernel-only hand-over or release while loading");
-    $display("%0d blocks and %0d column reads checked", blocks_checked, cols_checked);
-    $display("%0d kernel-only hand-overs, %0d releases while loading, %0d cycles of complete flags",
-             kernel_offers, early_releases, complete_checks);
-    $display("PASS ym_chbuf");
+    $display("%0d blocks and %0d column reads checked, %0d cycles of complete flags", blocks_checked,
+             cols_checked, complete_checks);
+    for (int c = 0; c < DEC_CORES; c++) $display("core %0d took %0d blocks", c, core_blocks[c]);
+    $display("PASS %s", NAME);
     $finish;
   end
 

@@ -5,6 +5,7 @@ module ym_front_tb;
 
   parameter int unsigned Z_MAX = 384;
   parameter bit HARQ_COMPAND = 1'b1;
+  parameter int unsigned DEC_CORES = 2;
   parameter int NUM_DESC = 500;
   parameter string NAME = "ym_front";
   parameter bit STANDALONE = 1'b1;
@@ -59,13 +60,16 @@ module ym_front_tb;
   logic out_done_valid, out_done_ready, status_valid, status_ready;
   ym_tb_done_t ing_done, harq_done, out_done;
   ym_cb_status_t status;
-  logic tag_drop, perf_block, perf_iter;
+  logic tag_drop, perf_block;
+  logic [DEC_CORES-1:0] perf_core_block;
+  logic [DEC_CORES-1:0] perf_iter;
   logic srst_quiesce, srst_clear, axi_idle, irq;
 
   ym_front #(
     .Z_MAX(Z_MAX),
     .DUAL_ISSUE(1'b1),
-    .HARQ_COMPAND(HARQ_COMPAND)
+    .HARQ_COMPAND(HARQ_COMPAND),
+    .DEC_CORES(DEC_CORES)
   ) u_dut (
     .i_clk(clk),
     .i_rst_n(rst_n),
@@ -139,6 +143,7 @@ module ym_front_tb;
     .i_cb_status(status),
     .i_tag_drop(tag_drop),
     .i_perf_block(perf_block),
+    .i_perf_core_block(perf_core_block),
     .i_perf_iter(perf_iter),
     .o_srst_quiesce(srst_quiesce),
     .o_srst_clear(srst_clear),
@@ -520,6 +525,8 @@ module ym_front_tb;
 
   // Event pulses counted by the testbench
   int tag_drop_count = 0, block_count = 0, iter_count = 0;
+  int core_block_count[2] = '{0, 0};
+  int both_iter_cycles = 0;
   bit pulses_on = 1'b0;
   bit tag_drop_on_write = 1'b0;
   bit tag_drop_force = 1'b0;
@@ -528,14 +535,20 @@ module ym_front_tb;
     if (!rst_n) begin
       tag_drop_r <= 1'b0;
       perf_block <= 1'b0;
-      perf_iter <= 1'b0;
+      perf_core_block <= '0;
+      perf_iter <= '0;
     end else begin
       if (tag_drop) tag_drop_count++;
       if (perf_block) block_count++;
-      if (perf_iter) iter_count++;
+      iter_count += $countones(perf_iter);
+      if (&perf_iter && DEC_CORES > 1) both_iter_cycles++;
+      for (int c = 0; c < int'(DEC_CORES); c++) begin
+        if (perf_core_block[c]) core_block_count[c]++;
+        perf_core_block[c] <= pulses_on && ($urandom_range(99) < 5);
+        perf_iter[c] <= pulses_on && ($urandom_range(99) < 20);
+      end
       tag_drop_r <= pulses_on && ($urandom_range(999) < 3);
       perf_block <= pulses_on && ($urandom_range(99) < 5);
-      perf_iter <= pulses_on && ($urandom_range(99) < 20);
     end
   end
   assign tag_drop = tag_drop_r || tag_drop_force || (tag_drop_on_write && u_dut.u_regs.do_write);
@@ -635,7 +648,7 @@ module ym_front_tb;
     logic [31:0] data;
     bit aw_done;
     bit w_done;
-    logic [AXIL_ADDR_W-1:0] zero_regs [20];
+    logic [AXIL_ADDR_W-1:0] zero_regs [22];
     zero_regs = '{
         REG_DESC_BASE_LO,
         REG_DESC_BASE_HI,
@@ -655,13 +668,16 @@ module ym_front_tb;
         REG_PERF_BLOCKS,
         REG_PERF_ITERS,
         REG_PERF_BUSY,
+        REG_PERF_CORE_BLOCKS,
+        REG_PERF_CORE_BLOCKS + 12'h4,
         12'h0FC,
         12'h018
     };
     $display("ym_front_tb: register test");
     expect_reg(REG_ID, ID_VALUE, "reset");
     expect_reg(REG_VERSION, VERSION_VALUE, "reset");
-    expect_reg(REG_BUILD, 32'(Z_MAX) | (32'(HARQ_COMPAND) << 17) | (32'd1 << 16), "reset");
+    expect_reg(REG_BUILD, 32'(Z_MAX) | (32'(HARQ_COMPAND) << 17) | (32'd1 << 16) | (32'(DEC_CORES) << 20),
+               "reset");
     expect_reg(REG_CONTROL, 0, "reset");
     expect_reg(REG_STATUS, 0, "reset");
     expect_reg(REG_DESC_SIZE, 1, "reset");
@@ -1044,6 +1060,13 @@ module ym_front_tb;
     expect_reg(REG_ERR_TAG, tag_drop_count, "ERR_TAG");
     expect_reg(REG_PERF_BLOCKS, block_count, "PERF_BLOCKS");
     expect_reg(REG_PERF_ITERS, iter_count, "PERF_ITERS");
+    expect_reg(REG_PERF_CORE_BLOCKS, core_block_count[0], "PERF_CORE_BLOCKS 0");
+    expect_reg(REG_PERF_CORE_BLOCKS + 12'h4, core_block_count[1], "PERF_CORE_BLOCKS 1");
+    if (DEC_CORES > 1 && both_iter_cycles == 0) fail("no cycle with an iteration end on both cores");
+    axil_write(REG_PERF_CORE_BLOCKS, 32'h5);
+    expect_reg(REG_PERF_CORE_BLOCKS, 0, "PERF_CORE_BLOCKS 0 cleared by a write");
+    axil_write(REG_PERF_CORE_BLOCKS + 12'h4, 32'h5);
+    expect_reg(REG_PERF_CORE_BLOCKS + 12'h4, 0, "PERF_CORE_BLOCKS 1 cleared by a write");
     expect_reg(REG_STATUS, 0, "idle status");
     axil_read(REG_PERF_BUSY, data);
     if (data == 0) fail("PERF_BUSY did not count");

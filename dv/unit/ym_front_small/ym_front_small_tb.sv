@@ -12,6 +12,7 @@ module ym_front_small_tb;
   ym_front_tb #(
     .Z_MAX(16),
     .HARQ_COMPAND(1'b0),
+    .DEC_CORES(1),
     .NUM_DESC(300),
     .NAME("ym_front_small"),
     .STANDALONE(1'b0)

@@ -8,6 +8,7 @@ rtl/lib/macros/fakeram7_256x256.sv
 rtl/out/ym_out_pack.sv
 rtl/out/ym_crc_tb.sv
 rtl/out/ym_out_wr.sv
+rtl/out/ym_out_sel.sv
 rtl/out/ym_out.sv
 dv/unit/ym_out/ym_out_tb_mem.sv
 dv/unit/ym_out/ym_out_tb.sv

@@ -3,7 +3,12 @@
 module ym_out_tb;
   import ym_pkg::*;
 
+  parameter int unsigned DEC_CORES = 2;
+  parameter string NAME = "ym_out";
+
   localparam int unsigned Z_MAX = 384;
+  localparam int unsigned CORE_W = (DEC_CORES > 1) ? $clog2(DEC_CORES) : 1;
+  localparam int unsigned ORDER_DEPTH = 2 * DEC_CORES;
   localparam int unsigned WATCHDOG_CYCLES = 2_000_000;
   localparam longint CMPL_BASE = 64'h10_0000;
 
@@ -26,14 +31,17 @@ module ym_out_tb;
   logic tb_valid;
   logic tb_ready;
   ym_tb_ctx_t tb_ctx;
-  logic res_valid;
-  logic res_ready;
-  ym_cb_result_t res;
-  logic col_valid;
-  logic col_ready;
-  logic [Z_MAX-1:0] col_data;
-  logic [4:0] col_index;
-  logic col_last;
+  logic [DEC_CORES-1:0] res_valid;
+  logic [DEC_CORES-1:0] res_ready;
+  ym_cb_result_t res [DEC_CORES];
+  logic [DEC_CORES-1:0] col_valid;
+  logic [DEC_CORES-1:0] col_ready;
+  logic [Z_MAX-1:0] col_data [DEC_CORES];
+  logic [4:0] col_index [DEC_CORES];
+  logic [DEC_CORES-1:0] col_last;
+  logic order_push;
+  logic [CORE_W-1:0] order_core;
+  logic order_full;
   logic status_valid;
   logic status_ready;
   ym_cb_status_t status;
@@ -87,7 +95,8 @@ module ym_out_tb;
   logic [1:0] bresp;
 
   ym_out #(
-    .Z_MAX(Z_MAX)
+    .Z_MAX(Z_MAX),
+    .DEC_CORES(DEC_CORES)
   ) u_dut (
     .i_clk(clk),
     .i_rst_n(rst_n),
@@ -105,6 +114,9 @@ module ym_out_tb;
     .i_dec_col_data(col_data),
     .i_dec_col_index(col_index),
     .i_dec_col_last(col_last),
+    .i_order_push(order_push),
+    .i_order_core(order_core),
+    .o_order_full(order_full),
     .o_cb_status_valid(status_valid),
     .i_cb_status_ready(status_ready),
     .o_cb_status(status),
@@ -128,6 +140,7 @@ module ym_out_tb;
   ym_host_wr_arb u_arb (
     .i_clk(clk),
     .i_rst_n(rst_n),
+    .i_srst_quiesce(srst_quiesce),
     .i_out_awvalid(out_awvalid),
     .o_out_awready(out_awready),
     .i_out_awaddr(out_awaddr),
@@ -218,8 +231,18 @@ module ym_out_tb;
     bit stream [];
   } job_t;
 
+  // One code block on its way through a core
+  typedef struct {
+    int unsigned seq;
+    int unsigned blk;
+    int unsigned core;
+    longint ready_at;
+    job_t job;
+  } blk_t;
+
   job_t job_q [$];
-  job_t dec_q [$];
+  blk_t dec_q [$];
+  blk_t core_q [DEC_CORES][$];
   job_t done_q [$];
   job_t status_q [$];
   job_t all_jobs [$];
@@ -227,6 +250,13 @@ module ym_out_tb;
   int col_gap_pct = 20;
   bit abort = 1'b0;
   int done_ready_pct = 70;
+  int dispatch_pct = 50;
+  int core_cap = (DEC_CORES > 1) ? 2 : 3;
+  bit alternate = 1'b0;
+  int unsigned turn = 0;
+  int unsigned dec_lat_min [DEC_CORES];
+  int unsigned dec_lat_max [DEC_CORES];
+  int unsigned next_seq = 0;
 
   // CRC of the specification, first bit first
   function automatic logic [23:0] crc_bits(bit bits[], int unsigned count, bit crc24);
@@ -276,7 +306,15 @@ module ym_out_tb;
   task automatic submit(job_t j);
     job_q.push_back(j);
     if (!j.desc_err) begin
-      dec_q.push_back(j);
+      for (int unsigned r = 0; r < j.num_cb; r++) begin
+        blk_t b;
+        b.seq = 0;
+        b.blk = r;
+        b.core = 0;
+        b.ready_at = 0;
+        b.job = j;
+        dec_q.push_back(b);
+      end
       status_q.push_back(j);
     end
     done_q.push_back(j);
@@ -310,69 +348,226 @@ module ym_out_tb;
     end
   end
 
-  // Decoder: per block the result, then the information columns
-  task automatic decode_job(job_t j);
-    int unsigned per_blk;
-    int unsigned ncols;
-    per_blk = (j.num_cb > 1) ? j.kprime - 24 : j.kprime;
-    ncols = j.bg2 ? BG2_INFO_COLS : BG1_INFO_COLS;
-    for (int unsigned r = 0; r < j.num_cb; r++) begin
+  // Give every core the same decoding time range
+  function automatic void set_latency(int unsigned lo, int unsigned hi);
+    for (int c = 0; c < DEC_CORES; c++) begin
+      dec_lat_min[c] = lo;
+      dec_lat_max[c] = hi;
+    end
+  endfunction
+
+  // Cores: per block the result, then the information columns. Each core drives
+  // its own variables, because a simulator may merge nonblocking writes to
+  // different bits of one vector from two processes.
+  for (genvar g = 0; g < DEC_CORES; g++) begin : g_core
+    logic res_valid_q;
+    ym_cb_result_t res_q;
+    logic col_valid_q;
+    logic [Z_MAX-1:0] col_data_q;
+    logic [4:0] col_index_q;
+    logic col_last_q;
+
+    assign res_valid[g] = res_valid_q;
+    assign res[g] = res_q;
+    assign col_valid[g] = col_valid_q;
+    assign col_data[g] = col_data_q;
+    assign col_index[g] = col_index_q;
+    assign col_last[g] = col_last_q;
+
+    task automatic decode_block(blk_t b);
+      int unsigned per_blk;
+      int unsigned ncols;
       ym_cb_result_t rr;
+      job_t j;
+      j = b.job;
+      per_blk = (j.num_cb > 1) ? j.kprime - 24 : j.kprime;
+      ncols = j.bg2 ? BG2_INFO_COLS : BG1_INFO_COLS;
+      while (cycle < b.ready_at) begin
+        @(posedge clk);
+        if (abort) return;
+      end
       rr = '0;
       rr.ctx.tag = TAG_W'(j.tag);
-      rr.ctx.cb_idx = CB_IDX_W'(r);
+      rr.ctx.cb_idx = CB_IDX_W'(b.blk);
       rr.ctx.num_cb = CB_IDX_W'(j.num_cb);
-      rr.ctx.cb_last = (r == j.num_cb - 1);
-      rr.crc_ok = (r % 2 == 0);
-      rr.iters = ITER_CNT_W'(r + 1);
-      res <= rr;
-      res_valid <= 1'b1;
+      rr.ctx.cb_last = (b.blk == j.num_cb - 1);
+      rr.crc_ok = (b.blk % 2 == 0);
+      rr.iters = ITER_CNT_W'(b.blk + 1);
+      res_q <= rr;
+      res_valid_q <= 1'b1;
+      note_offer(b.seq);
       do begin
         @(posedge clk);
         if (abort) return;
-      end while (!res_ready);
-      res_valid <= 1'b0;
-      for (int unsigned c = 0; c < ncols; c++) begin
+      end while (!res_ready[g]);
+      res_valid_q <= 1'b0;
+      for (int unsigned col = 0; col < ncols; col++) begin
         logic [Z_MAX-1:0] d;
         while ($urandom_range(
             0, 99
         ) < col_gap_pct) begin
-          col_valid <= 1'b0;
+          col_valid_q <= 1'b0;
           @(posedge clk);
           if (abort) return;
         end
         d = '0;
         for (int unsigned l = 0; l < j.zc; l++) begin
           int unsigned k;
-          k = c * j.zc + l;
-          if (k < per_blk) d[l] = j.stream[r*per_blk+k];
+          k = col * j.zc + l;
+          if (k < per_blk) d[l] = j.stream[b.blk*per_blk+k];
           else if (k < j.kprime) d[l] = $urandom_range(0, 1);
-          if (j.corrupt && r == 0 && k == 3) d[l] = !d[l];
+          if (j.corrupt && b.blk == 0 && k == 3) d[l] = !d[l];
         end
-        col_data <= d;
-        col_index <= 5'(c);
-        col_last <= (c == ncols - 1);
-        col_valid <= 1'b1;
+        col_data_q <= d;
+        col_index_q <= 5'(col);
+        col_last_q <= (col == ncols - 1);
+        col_valid_q <= 1'b1;
         do begin
           @(posedge clk);
           if (abort) return;
-        end while (!col_ready);
+        end while (!col_ready[g]);
       end
-      col_valid <= 1'b0;
-    end
-  endtask
+      col_valid_q <= 1'b0;
+    endtask
 
-  initial begin
-    res_valid = 1'b0;
-    col_valid = 1'b0;
-    forever begin
-      @(posedge clk);
-      if (dec_q.size() > 0 && !abort) begin
-        decode_job(dec_q[0]);
-        if (!abort) void'(dec_q.pop_front());
+    // Drop the block in hand at an abort, as a reset of the core does
+    initial begin
+      res_valid_q = 1'b0;
+      col_valid_q = 1'b0;
+      forever begin
+        @(posedge clk);
+        if (core_q[g].size() > 0 && !abort) begin
+          decode_block(core_q[g][0]);
+          if (!abort) void'(core_q[g].pop_front());
+        end
+        if (abort) begin
+          res_valid_q <= 1'b0;
+          col_valid_q <= 1'b0;
+        end
       end
     end
   end
+
+  // Blocks offered by a core before an older block was offered
+  int unsigned next_offer = 0;
+  bit offered [int unsigned];
+  int unsigned early_offers = 0;
+
+  function automatic void note_offer(int unsigned seq);
+    if (offered.exists(seq)) return;
+    if (seq != next_offer) early_offers++;
+    offered[seq] = 1'b1;
+    while (offered.exists(
+        next_offer
+    )) begin
+      offered.delete(next_offer);
+      next_offer++;
+    end
+  endfunction
+
+  initial set_latency(2, 60);
+
+  // Dispatch order reference: blocks dispatched and not yet left, oldest first
+  typedef struct {
+    int unsigned seq;
+    int unsigned tag;
+    int unsigned blk;
+    int unsigned core;
+  } order_t;
+
+  order_t order_ref [$];
+  order_t push_order;
+  int unsigned held [DEC_CORES];
+  int unsigned full_cycles = 0;
+  int unsigned full_holds = 0;
+  int unsigned head_waits = 0;
+  int unsigned left_blocks = 0;
+
+  // Check the order at the core ports, then dispatch the next block
+  always @(posedge clk) begin
+    if (!rst_n || srst_clear) begin
+      order_push <= 1'b0;
+    end else begin
+      if (order_full != (DEC_CORES > 1 && order_ref.size() == ORDER_DEPTH)) begin
+        $error("order_full %0d with %0d blocks dispatched", order_full, order_ref.size());
+        errors++;
+      end
+      if (order_full) full_cycles++;
+      for (int c = 0; c < DEC_CORES; c++) begin
+        bit is_head;
+        is_head = order_ref.size() != 0 && order_ref[0].core == c;
+        if ((res_ready[c] || col_ready[c]) && !is_head) begin
+          $error("core %0d got ready while not at the head of the order", c);
+          errors++;
+        end
+        if (res_valid[c] && !is_head) head_waits++;
+        if (res_valid[c] && res_ready[c]) begin
+          if (!is_head || res[c].ctx.tag != TAG_W'(order_ref[0].tag)
+              || res[c].ctx.cb_idx != CB_IDX_W'(order_ref[0].blk)) begin
+            $error("core %0d delivered tag %0d block %0d out of dispatch order", c, res[c].ctx.tag,
+                   res[c].ctx.cb_idx);
+            errors++;
+          end
+        end
+        if (col_valid[c] && col_ready[c] && col_last[c] && is_head) begin
+          void'(order_ref.pop_front());
+          held[c]--;
+          left_blocks++;
+        end
+      end
+      if (order_push) begin
+        order_ref.push_back(push_order);
+        held[push_order.core]++;
+      end
+
+      // Pick a core with room, at random or in turn
+      order_push <= 1'b0;
+      if (dec_q.size() > 0 && !abort && !srst_quiesce && (DEC_CORES == 1 || order_ref.size() < ORDER_DEPTH)
+          && $urandom_range(
+              0, 99
+          ) < dispatch_pct) begin
+        int pick;
+        pick = -1;
+        for (int c = 0; c < DEC_CORES; c++) begin
+          if (held[c] < core_cap && (pick < 0 || $urandom_range(0, 1) == 1)) pick = c;
+        end
+        if (alternate) pick = (held[turn] < core_cap) ? int'(turn) : -1;
+        if (pick >= 0) begin
+          blk_t b;
+          longint start;
+          b = dec_q.pop_front();
+          b.seq = next_seq;
+          next_seq++;
+          b.core = pick;
+          start = cycle;
+          foreach (core_q[pick][k]) if (core_q[pick][k].ready_at > start) start = core_q[pick][k].ready_at;
+          b.ready_at = start + $urandom_range(dec_lat_min[pick], dec_lat_max[pick]);
+          core_q[pick].push_back(b);
+          push_order.seq = b.seq;
+          push_order.tag = b.job.tag;
+          push_order.blk = b.blk;
+          push_order.core = pick;
+          order_core <= CORE_W'(pick);
+          order_push <= 1'b1;
+          turn = (turn + 1) % DEC_CORES;
+        end
+      end else if (dec_q.size() > 0 && order_full) begin
+        full_holds++;
+      end
+    end
+  end
+
+  // Drop every block in flight, as a reset of the cores does
+  task automatic drop_blocks();
+    dec_q.delete();
+    for (int c = 0; c < DEC_CORES; c++) begin
+      core_q[c].delete();
+      held[c] = 0;
+    end
+    order_ref.delete();
+    offered.delete();
+    next_offer = next_seq;
+  endtask
 
   // Completion writer traffic on the second requester
   int cmpl_sent = 0;
@@ -499,6 +694,21 @@ module ym_out_tb;
     repeat (10) @(posedge clk);
   endtask
 
+  // Wait for a column taken in mid-block with a later block already dispatched
+  task automatic wait_mid_block();
+    longint start;
+    bit mid;
+    start = cycle;
+    mid = 1'b0;
+    while (!mid) begin
+      @(posedge clk);
+      for (int c = 0; c < DEC_CORES; c++) begin
+        if (col_valid[c] && col_ready[c] && !col_last[c] && order_ref.size() >= 2) mid = 1'b1;
+      end
+      if (cycle - start > 100000) $fatal(1, "no column was taken in mid-block");
+    end
+  endtask
+
   // Lifting sizes: a times a power of two, up to Z_MAX
   int unsigned lifts[$];
 
@@ -550,7 +760,7 @@ module ym_out_tb;
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);
 
-    $display("ym_out: one block at each of the 51 lifting sizes");
+    $display("%s: one block at each of the 51 lifting sizes", NAME);
     foreach (lifts[i]) begin
       job_t j;
       j = single_job(lifts[i], (lifts[i] <= 64) && (i % 2 == 0));
@@ -558,7 +768,7 @@ module ym_out_tb;
     end
     wait_all();
 
-    $display("ym_out: multi-block transport blocks with completion traffic");
+    $display("%s: multi-block transport blocks with completion traffic", NAME);
     cmpl_target = 12;
     for (int c = 2; c <= 5; c++) begin
       job_t j;
@@ -569,7 +779,29 @@ module ym_out_tb;
     end
     wait_all();
 
-    $display("ym_out: failing transport-block CRC and a descriptor error in line");
+    $display("%s: blocks that finish out of order on the cores, dispatched in turn", NAME);
+    dec_lat_min[0] = 400;
+    dec_lat_max[0] = 700;
+    dispatch_pct = 100;
+    alternate = 1'b1;
+    turn = 0;
+    for (int c = 5; c <= 6; c++) begin
+      job_t j;
+      int unsigned kp;
+      kp = 8448 - 8 * $urandom_range(0, 60);
+      j = make_job(c * (kp - 24) - 24, c, kp, 384, 1'b0, place(c * (kp - 24)));
+      submit(j);
+    end
+    wait_all();
+    if (DEC_CORES > 1 && (early_offers == 0 || head_waits == 0 || full_cycles == 0)) begin
+      $error("no block overtook the slow core, or the order queue never filled");
+      errors++;
+    end
+    alternate = 1'b0;
+    dispatch_pct = 50;
+    set_latency(2, 60);
+
+    $display("%s: failing transport-block CRC and a descriptor error in line", NAME);
     begin
       job_t j;
       j = make_job(8 * 500, 1, 4000 + 24, 208, 1'b0, place(4000));
@@ -583,7 +815,7 @@ module ym_out_tb;
     end
     wait_all();
 
-    $display("ym_out: error response on an output write");
+    $display("%s: error response on an output write", NAME);
     begin
       job_t j;
       j = make_job(3 * 8400 - 24, 3, 8424, 384, 1'b0, place(3 * 8400));
@@ -593,16 +825,18 @@ module ym_out_tb;
     end
     wait_all();
 
-    $display("ym_out: soft reset with writes in flight");
+    $display("%s: soft reset in mid-block with writes in flight", NAME);
     begin
       job_t j;
-      j = make_job(4 * 8400 - 24, 4, 8424, 384, 1'b0, place(4 * 8400));
+      int unsigned left_before;
+      left_before = left_blocks;
+      set_latency(20, 120);
+      j = make_job(5 * 8400 - 24, 5, 8424, 384, 1'b0, place(5 * 8400));
       submit(j);
-      repeat (200) @(posedge clk);
+      wait (left_blocks > left_before);
+      wait_mid_block();
       srst_quiesce <= 1'b1;
       abort = 1'b1;
-      res_valid <= 1'b0;
-      col_valid <= 1'b0;
       @(posedge clk);
       while (!axi_idle) @(posedge clk);
       srst_clear <= 1'b1;
@@ -613,19 +847,22 @@ module ym_out_tb;
       done_q.delete();
       status_q.delete();
       status_blk = 0;
-      dec_q.delete();
+      drop_blocks();
       @(posedge clk);
       abort = 1'b0;
-      if (done_valid || status_valid || out_awvalid || out_wvalid) begin
+      if (done_valid || status_valid || out_awvalid || out_wvalid || order_full || res_ready || col_ready) begin
         $error("outputs active after the soft reset");
         errors++;
       end
       j = make_job(8 * 300, 1, 2416, 112, 1'b0, place(2400));
       submit(j);
+      j = make_job(3 * 8400 - 24, 3, 8424, 384, 1'b0, place(3 * 8400));
+      submit(j);
       wait_all();
+      set_latency(2, 60);
     end
 
-    $display("ym_out: reset in mid-traffic, then a job in the first cycle after it");
+    $display("%s: reset in mid-traffic, then a job in the first cycle after it", NAME);
     begin
       job_t j;
       j = make_job(4 * 8400 - 24, 4, 8424, 384, 1'b0, place(4 * 8400));
@@ -633,17 +870,15 @@ module ym_out_tb;
       repeat (300) @(posedge clk);
       wait (cmpl_acked == cmpl_sent && !cmpl_awvalid && !cmpl_wvalid);
       abort = 1'b1;
-      res_valid <= 1'b0;
-      col_valid <= 1'b0;
       rst_n <= 1'b0;
       repeat (3) @(posedge clk);
       if (tb_ready || res_ready || col_ready || out_awvalid || out_wvalid || done_valid
-          || status_valid || awvalid || wvalid || bready || out_awready || out_wready) begin
+          || status_valid || awvalid || wvalid || bready || out_awready || out_wready || order_full) begin
         $error("valid or ready high during reset");
         errors++;
       end
       job_q.delete();
-      dec_q.delete();
+      drop_blocks();
       done_q.delete();
       status_q.delete();
       status_blk = 0;
@@ -654,7 +889,7 @@ module ym_out_tb;
       wait_all();
     end
 
-    $display("ym_out: random jobs");
+    $display("%s: random jobs", NAME);
     cmpl_target = cmpl_target + 20;
     for (int i = 0; i < 30; i++) begin
       job_t j;
@@ -675,10 +910,20 @@ module ym_out_tb;
     end
     wait_all(1000000);
 
-    $display("ym_out: %0d outcomes, %0d block statuses, %0d completion bursts", done_count, status_count,
+    $display("%s: %0d outcomes, %0d block statuses, %0d completion bursts", NAME, done_count, status_count,
              cmpl_acked);
-    if (errors != 0) $fatal(1, "ym_out: %0d errors", errors);
-    $display("PASS ym_out");
+    $display("%s: %0d blocks left in dispatch order, %0d offered early, %0d cycles waiting, %0d cycles full",
+             NAME, left_blocks, early_offers, head_waits, full_cycles);
+    if (DEC_CORES > 1 && (early_offers == 0 || head_waits == 0 || full_cycles == 0 || full_holds == 0)) begin
+      $error("out-of-order finishes, waiting cores or a full order queue were not reached");
+      errors++;
+    end
+    if (DEC_CORES == 1 && full_cycles != 0) begin
+      $error("order queue full in the one-core build");
+      errors++;
+    end
+    if (errors != 0) $fatal(1, "%s: %0d errors", NAME, errors);
+    $display("PASS %s", NAME);
     $finish;
   end
 
