@@ -207,7 +207,7 @@ module ym_rrec_rmw
       .DEPTH(BANK_DEPTH)
     ) u_soft (
       .i_clk(i_clk),
-      .i_we(ram_we[b]),
+      .i_we(ram_we[b] && i_rst_n),
       .i_waddr(ram_waddr[b]),
       .i_wdata(ram_wdata[b]),
       .i_re(ram_re[b] && i_rst_n),
