@@ -475,7 +475,10 @@ module ym_cmpl
   assign o_len_err_event = response && posted_flags[2];
   assign o_harq_err_event = response && posted_flags[1];
   assign o_out_err_event = response && posted_flags[0];
-  assign o_idle = !awvalid_r && !job_busy_r && !gen_valid_r && !o_cmpl_wvalid && (writes_r == '0);
+  // An entry whose address the arbiter has not taken when the soft reset starts is never
+  // written, so its address and beats do not hold the quiesce phase
+  assign o_idle = (!awvalid_r && !job_busy_r && !gen_valid_r && !o_cmpl_wvalid && (writes_r == '0))
+               || (i_srst_quiesce && awvalid_r && (writes_r == WRITE_CNT_W'(1)));
   assign o_tb_count = info_count;
 
 `ifndef SYNTHESIS

@@ -5,6 +5,7 @@ module ym_host_wr_arb
 (
   input  logic i_clk,
   input  logic i_rst_n,
+  input  logic i_srst_quiesce,
 
   // Requester 0: decoded output
   input  logic i_out_awvalid,
@@ -69,7 +70,9 @@ module ym_host_wr_arb
   logic grant_out;
   logic grant_cmpl;
 
-  assign aw_free = (!aw_valid_r || i_m_axi_host_awready) && order_ready && i_rst_n;
+  // Grant nothing in the quiesce phase of a soft reset, because no new burst may start on the
+  // master then. A request left waiting is dropped when its requester is cleared.
+  assign aw_free = (!aw_valid_r || i_m_axi_host_awready) && order_ready && i_rst_n && !i_srst_quiesce;
   always_comb begin
     grant_out = 1'b0;
     grant_cmpl = 1'b0;
@@ -208,16 +211,21 @@ module ym_host_wr_arb
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_m_axi_host_bvalid |-> (i_m_axi_host_bid == HOST_ID_OUT)
                             || (i_m_axi_host_bid == HOST_ID_CMPL));
+  // A request is withdrawn only by the clear, the last cycle of a soft reset's quiesce phase
   a_req_out_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_out_awvalid && !o_out_awready |=> i_out_awvalid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_out_awvalid && !o_out_awready |=> ($past(
+      i_srst_quiesce
+  ) && !i_srst_quiesce) || (i_out_awvalid && $stable(
       i_out_awaddr
-  ));
+  )));
   a_req_cmpl_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_cmpl_awvalid && !o_cmpl_awready |=> i_cmpl_awvalid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmpl_awvalid && !o_cmpl_awready |=> ($past(
+      i_srst_quiesce
+  ) && !i_srst_quiesce) || (i_cmpl_awvalid && $stable(
       i_cmpl_awaddr
-  ));
+  )));
+  a_no_grant_in_quiesce :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_srst_quiesce |-> !grant_out && !grant_cmpl);
 `endif
 
 endmodule

@@ -481,7 +481,9 @@ module ym_out_wr
     end
   end
 
-  assign o_axi_idle = (outstanding_r == '0);
+  // A burst that the arbiter has not taken when the soft reset starts is never issued, so
+  // only the others hold the quiesce phase
+  assign o_axi_idle = (outstanding_r == OUT_W'(i_srst_quiesce && aw_valid_r));
 
 `ifndef SYNTHESIS
   a_buf_bound :
