@@ -5,7 +5,8 @@ The architecture was reviewed before design work by reviewers who had no
 part in it and saw only the requirements and the architecture. Each row is
 a fault that was shown with a concrete case, and the architecture and the
 interface specification contain its fix. Rows DR-12 to DR-14 come from a
-second review of the plan against the requirements, done the same way. Each
+second review of the plan against the requirements, done the same way, and
+rows DR-15 to DR-17 from the review of the second decoder core. Each
 test name is a result of ``make test`` unless another target is named.
 
 .. list-table::
@@ -159,4 +160,46 @@ test name is a result of ``make test`` unless another target is named.
        and the register slave holds off every write until the soft reset has
        ended.
      - register test of ``unit-ym_front`` (writes held off during a soft reset, indices cleared)
+     - yes, passes
+   * - DR-15
+     - A kernel-final block is dispatched to core 0 while its extension
+       columns still arrive on a slow stream, and both pre-iterations fail. A
+       soft reset stops intake, so the side never completes and core 0 never
+       goes idle. A soft reset that waits for the cores never ends, and so
+       does one that waits for a core whose output the output unit cannot
+       take.
+     - High
+     - The soft reset waits only for the outstanding bursts of both masters,
+       then clears every core, the channel buffer, both queues and the output
+       unit with the rest of the data path.
+     - ``top-cores_srst_kernel_only`` (make test): soft reset while one core
+       decodes a kernel-only side and the other core's output is held, then
+       new jobs, with a register write offered during the reset and taken in
+       its first cycle after
+     - yes, passes
+   * - DR-16
+     - Core 0 takes kernel-final side 1 before its load ends. If the side's
+       RAMs follow the core, the loader's extension writes are lost and the
+       core later reads the previous block's extension LLRs. If they follow
+       the loader, the core's kernel reads in the pre-iterations are lost.
+     - Medium
+     - The kernel bank of a side follows the loader until its last kernel
+       column is written and then the owning core. The extension bank follows
+       the loader until the side is complete. Assertion
+       ``a_no_bank_clash`` of the channel buffer forbids both in one cycle.
+     - ``top-cores_early_start_slow``, ``top-cores_early_start_gaps`` and
+       their all-out runs (make test), with the assertion on; bank hand-over
+       phases of ``unit-ym_chbuf``
+     - yes, passes
+   * - DR-17
+     - The two-core budget halved the measured 504 cycles per block, while
+       the front end's budget rows add up to about 546 and the HARQ header
+       traffic of each transport block was left out. The margin under 352
+       cycles is only 10 to 25 cycles.
+     - Low
+     - The budget is built from the measured rows with the header traffic,
+       and the throughput case measures the two-core figure in every run. A
+       miss is fixed in the front end, not by relaxing the target.
+     - ``top-throughput`` (two cores, at most 352 cycles per block) and
+       ``top-allout-throughput`` (one core, at most 704) in make test
      - yes, passes
