@@ -87,6 +87,15 @@ $(TOP_DEFAULT): $(RESULTS)/top-%: FORCE
 $(TOP_ALLOUT): $(RESULTS)/top-allout-%: FORCE
 	$(call top_case,$*,allout,allout-$*,$(ALLOUT_PARAMS))
 
+# Two cores against one at 12 fixed iterations, from the logs of both builds
+test-top: $(RESULTS)/perf-throughput_iter12
+
+$(RESULTS)/perf-throughput_iter12: $(RESULTS)/top-throughput_iter12 $(RESULTS)/top-allout-throughput_iter12
+	@echo "perf: throughput_iter12, default build against the all-out build"
+	@if $(PYTHON) dv/perf_ratio.py $(BUILD)/top/throughput_iter12/sim.log \
+	     $(BUILD)/top/allout-throughput_iter12/sim.log --max 0.55 --name throughput_iter12; \
+	  then echo pass > $@; else echo fail > $@; fi
+
 test:
 	@$(MAKE) --no-print-directory -j$(JOBS) test-model test-unit test-top
 	@$(MAKE) --no-print-directory summary
