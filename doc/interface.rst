@@ -206,8 +206,8 @@ Every response is OKAY.
 Offset     Name                     Access  Reset         Description
 =========  =======================  ======  ============  =============================
 0x000      ``ID``                   RO      0x594D4C44    Block identifier ("YMLD").
-0x004      ``VERSION``              RO      0x00010000    Major 1 in bits 31:16, minor
-                                                          0 in bits 15:0.
+0x004      ``VERSION``              RO      0x00010001    Major 1 in bits 31:16, minor
+                                                          1 in bits 15:0.
 0x008      ``BUILD``                RO      build         Build parameters.
 0x010      ``CONTROL``              RW      0             Enable and soft reset.
 0x014      ``STATUS``               RO      0             Activity and sticky errors.

@@ -105,7 +105,7 @@ package ym_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_PERF_BUSY = 12'h098;
   localparam logic [AXIL_ADDR_W-1:0] REG_PERF_CORE_BLOCKS = 12'h0A0;
   localparam logic [31:0] ID_VALUE = 32'h594D_4C44;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0001;
 
   // Interrupt causes
   localparam int unsigned IRQ_CMPL = 0;

@@ -36,7 +36,7 @@
 
 /* Constant register values */
 #define YM_ID_VALUE             0x594D4C44u
-#define YM_VERSION_VALUE        0x00010000u
+#define YM_VERSION_VALUE        0x00010001u
 #define YM_VERSION_MAJOR_SHIFT  16
 #define YM_VERSION_MAJOR_MASK   0xFFFF0000u
 #define YM_VERSION_MINOR_MASK   0x0000FFFFu
