@@ -13,16 +13,13 @@ for lib in $libs; do
   list="$list${list:+, }'$lib'"
 done
 
-# Let an unknown value of the reference match anything only where the
-# reference has one: out-of-range reads and undriven bits are x in
-# simulation and any value in synthesis
+# Hold the netlist to every value that an unknown of the reference may take.
+# Every read past a table end has a defined value, so the x that the findings
+# still list, such as the unused tail of a table, never reaches a compared
+# point; one that did would fail the proof.
 if [ ! -f "$findings" ]; then
   echo "eq_job.sh: no findings file $findings" >&2
   exit 1
-fi
-golden_x=free
-if grep -qE '^(x|undriven|full_case|parallel_case) ' "$findings"; then
-  golden_x=dont_care
 fi
 
 # Compare both designs from the synchronous reset, which sets every control
@@ -35,7 +32,7 @@ verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: [$list]
 mode: replace
-golden_x: $golden_x
+golden_x: free
 coarse_cells: true
 clock: ['i_clk']
 reset: {i_rst_n: 0}

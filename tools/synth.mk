@@ -19,6 +19,8 @@ SYN_PARAMS ?=
 SYN_UNIT_PARAMS_ym_sched := DUAL_ISSUE=1
 SYN_UNIT_PARAMS_ym_app := Z_MAX=$(SYN_Z_MAX) NUM_SLOTS=4 DUAL_ISSUE=1
 SYN_UNIT_PARAMS_ym_cnu := Z_MAX=$(SYN_Z_MAX) NUM_SLOTS=4 DUAL_ISSUE=1
+SYN_UNIT_PARAMS_ym_chbuf := Z_MAX=$(SYN_Z_MAX) DEC_CORES=2
+SYN_UNIT_PARAMS_ym_out := Z_MAX=$(SYN_Z_MAX) DEC_CORES=2
 syn_params = $(if $(filter undefined,$(origin SYN_UNIT_PARAMS_$(1))),Z_MAX=$(SYN_Z_MAX),$(SYN_UNIT_PARAMS_$(1))) $(SYN_PARAMS)
 
 # Layout at the reduced size one unit at a time, the decoder's units apart and
@@ -32,10 +34,14 @@ PNR_PARAMS ?=
 PNR_BLOCK_PARAMS_ym_sched = DUAL_ISSUE=1
 PNR_BLOCK_PARAMS_ym_app = Z_MAX=$(PNR_Z_MAX) NUM_SLOTS=4 DUAL_ISSUE=1
 PNR_BLOCK_PARAMS_ym_cnu = Z_MAX=$(PNR_Z_MAX) NUM_SLOTS=4 DUAL_ISSUE=1
+PNR_BLOCK_PARAMS_ym_chbuf = Z_MAX=$(PNR_Z_MAX) DEC_CORES=2
+PNR_BLOCK_PARAMS_ym_out = Z_MAX=$(PNR_Z_MAX) DEC_CORES=2
 PNR_BLOCK_PARAMS_ym_host_wr_arb =
 pnr_params = $(if $(filter undefined,$(origin PNR_BLOCK_PARAMS_$(1))),Z_MAX=$(PNR_Z_MAX),$(PNR_BLOCK_PARAMS_$(1))) $(PNR_PARAMS)
 PNR_TIMEOUT ?= 7200
 EQ_TIMEOUT ?= 3600
+# Blocks whose tables the equivalence checker cannot decide, proved with the open tools
+EQ_OPEN_BLOCKS ?= ym_sched
 RESETX_CYCLES ?= 16
 SYN_MAKE = $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST))
 
@@ -91,10 +97,13 @@ PNR_DIRS := $(foreach b,$(PNR_BLOCKS),$(SYN_BUILD)/pnr/$(b)_z$(PNR_Z_MAX))
 
 pnr: $(addsuffix /pnr.result,$(PNR_DIRS))
 	-@$(SYN_MAKE) resetx
-	-@$(SYN_MAKE) gls
+	-@$(SYN_MAKE) gls GLS_START=random
+	-@$(SYN_MAKE) gls GLS_START=x
 	@tools/syn_summary.sh total $(RESETX_DIR) $(PNR_DIRS); status=$$?; \
-	  if [ -f $(GLS_DIR)/gls.status ]; then echo "gls pass ym_top $(GLS_CASE)"; \
-	  else echo "gls FAIL ym_top $(GLS_CASE)"; status=1; fi; exit $$status
+	  for start in random x; do \
+	    if [ -f $(RESETX_DIR)/gls/$(GLS_CASE)_$$start/gls.status ]; then echo "gls pass ym_top $(GLS_CASE) $$start"; \
+	    else echo "gls FAIL ym_top $(GLS_CASE) $$start"; status=1; fi; \
+	  done; exit $$status
 
 $(SYN_BUILD)/pnr/%/pnr.result: FORCE
 	@$(SYN_MAKE) pnr-block PNR_TOP=$(patsubst %_z$(PNR_Z_MAX),%,$*) PNR_DIR=$(SYN_BUILD)/pnr/$*
@@ -142,11 +151,18 @@ pnr-eqcheck:
 	@cp $(PNR_DIR)/synth/ref.v $(PNR_DIR)/synth/ref.v.boxes $(PNR_DIR)/eq/in/
 	@cp -r $(PNR_DIR)/synth/stages $(PNR_DIR)/eq/in/stages
 	@cp $(PNR_RESULTS)/6_final.v $(PNR_DIR)/eq/in/routed.v
+ifneq ($(filter $(PNR_TOP),$(EQ_OPEN_BLOCKS)),)
+	@echo "equivalence: $(PNR_TOP) routed netlist against RTL with Yosys and ABC"
+	@tools/eq_open.sh $(PNR_TOP) "$(call pnr_params,$(PNR_TOP))" $(SYN_FILELIST) $(PNR_DIR)/synth/$(PNR_TOP).v \
+	  $(PNR_DIR)/eq/in/routed.v "$(SYN_LIBS)" $(PNR_DIR)/eq/open $(EQ_TIMEOUT) > $(PNR_DIR)/eq/open.log 2>&1; \
+	  status=$$?; tail -n 4 $(PNR_DIR)/eq/open.log; exit $$status
+else
 	@tools/eq_job.sh $(PNR_TOP) "$(SYN_LIBS)" $(EQ_TIMEOUT) $(PNR_DIR)/synth/ref.findings $(SYN_THREADS) \
 	  > $(PNR_DIR)/eq/job.yaml
 	@echo "eqcheck: $(PNR_TOP) routed netlist against RTL"
 	@cd $(PNR_DIR)/eq && /usr/bin/time -f "eqcheck: %e s, %M kB" $(EQCHECK) --config job.yaml > eqcheck.log 2>&1; \
 	  status=$$?; tail -n 4 eqcheck.log; exit $$status
+endif
 
 # Synthesize the top at the layout size for the netlist tests, again whenever a source changes
 RESETX_DIR = $(SYN_BUILD)/pnr/ym_top_z$(PNR_Z_MAX)
@@ -185,7 +201,8 @@ GLS_START ?= random
 GLS_DIR = $(RESETX_DIR)/gls/$(GLS_CASE)_$(GLS_START)
 GLS_TIMEOUT ?= 2400
 gls_start = $(if $(filter random,$(GLS_START)),$(call sim_random_state,ym_top))
-GLS_PARAMETERS = parameter int unsigned Z_MAX = $(PNR_Z_MAX), parameter bit DUAL_ISSUE = 1, parameter bit HARQ_COMPAND = 1
+GLS_PARAMETERS = parameter int unsigned Z_MAX = $(PNR_Z_MAX), parameter bit DUAL_ISSUE = 1, parameter bit HARQ_COMPAND = 1, \
+  parameter int unsigned DEC_CORES = 2
 
 gls: $(TOP_NETLIST)
 	@rm -f $(GLS_DIR)/gls.status
@@ -194,8 +211,8 @@ gls: $(TOP_NETLIST)
 	@$(PYTHON) dv/model/gen_case.py dv/tests/cases/$(GLS_CASE).yaml $(GLS_DIR) > $(GLS_DIR)/gen.log 2>&1 \
 	  || { tail -n 3 $(GLS_DIR)/gen.log; exit 1; }
 	@sed 's/^module ym_top(/module ym_top #($(GLS_PARAMETERS)) (/' $(TOP_NETLIST) > $(GLS_DIR)/ym_top.v
-	@( $(call netlist_files,$(GLS_DIR)/ym_top.v); grep -v '^-f\|ym_tb_cover\.sv$$' dv/tb/files.f | sed 's#^#$(CURDIR)/#'; \
-	   echo $(CURDIR)/syn/ym_tb_cover_empty.sv ) > $(GLS_DIR)/files.f
+	@( $(call netlist_files,$(GLS_DIR)/ym_top.v); grep -v '^-f\|ym_tb_cover\.sv$$\|ym_tb_cover_cores\.sv$$' dv/tb/files.f | sed 's#^#$(CURDIR)/#'; \
+	   echo $(CURDIR)/syn/ym_tb_cover_empty.sv; echo $(CURDIR)/syn/ym_tb_cover_cores_empty.sv ) > $(GLS_DIR)/files.f
 	@timeout $(GLS_TIMEOUT) $(POPPY) sim --timescale 1ns/1ps -f $(GLS_DIR)/files.f --top ym_tb --seed 1 -nospecify \
 	  $(gls_start) -G Z_MAX=$(PNR_Z_MAX) +case_dir=$(GLS_DIR) $$(cat $(GLS_DIR)/sim_args 2>/dev/null) > $(GLS_DIR)/sim.log 2>&1; \
 	  status=$$?; tail -n 3 $(GLS_DIR)/sim.log; [ $$status -eq 0 ] && grep -q "PASS $(GLS_CASE)" $(GLS_DIR)/sim.log \
