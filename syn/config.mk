@@ -36,6 +36,11 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY ?= $(or $(PLACE_DENSITY_$(DESIGN_NAME)),0.60)
 export MACRO_PLACE_HALO = $(or $(MACRO_PLACE_HALO_$(DESIGN_NAME)),2 2)
 
+# Place the macros of a block by its own script where the macro placer leaves
+# sides with pins facing each other across narrow channels
+MACRO_PLACEMENT_TCL_ym_harq = $(SYN_DIR)ym_harq_macros.tcl
+export MACRO_PLACEMENT_TCL = $(MACRO_PLACEMENT_TCL_$(DESIGN_NAME))
+
 # Spread the pins of the wide buses over two layers in each direction and
 # three tracks apart, because at the default pitch of two tracks on one layer
 # the router leaves shorts beside the pins
