@@ -16,6 +16,7 @@ module ym_cnu
   // Block parameters
   input  ym_cb_ctx_t i_blk_ctx [2],
   input  logic i_blk_start,
+  input  logic i_blk_start_tag,
 
   // Issue stage
   input  logic i_rd_fire,
@@ -65,6 +66,7 @@ module ym_cnu
   localparam int unsigned REC_W = 2 * MAG_STORE_W + SLOT_W;
   localparam int unsigned NUM_ISSUE = DUAL_ISSUE ? 2 : 1;
   localparam int unsigned ISSUE_W = (NUM_ISSUE > 1) ? $clog2(NUM_ISSUE) : 1;
+  localparam int unsigned HOLD_AW = $clog2(MAX_DEG);
 
   typedef struct packed {
     logic [MAG_STORE_W-1:0] min1;
@@ -97,7 +99,9 @@ module ym_cnu
                                                       input logic [SLOT_W-1:0] pos);
     logic [MAG_STORE_W-1:0] mag;
     mag = (rec.idx == pos) ? rec.min2 : rec.min1;
-    return sign ? -(APP_W + 1)'(mag) : (APP_W + 1)'(mag);
+    // Negate only a nonzero magnitude, because a row's first pass reads signs that the sign
+    // store has never written
+    return (sign && (mag != '0)) ? -(APP_W + 1)'(mag) : (APP_W + 1)'(mag);
   endfunction
 
   function automatic logic [MAG_STORE_W-1:0] scale(input logic [MAG_W-1:0] mag, input logic offset_ms,
@@ -172,6 +176,10 @@ module ym_cnu
   logic [Z_MAX*REC_W-1:0] rec_rdata;
   logic rec_re;
   logic [ROW_W-1:0] rec_raddr;
+  logic rec_read_r;
+  logic [ROW_W-1:0] rec_raddr_r;
+  logic [2:1] rec_ok_r;
+  rec_t rec_old [Z_MAX];
 
   // The layers of a pair start in different cycles, so one record read port serves both slots
   always_comb begin
@@ -185,6 +193,19 @@ module ym_cnu
     end
   end
 
+  // Read the record one cycle after the first issue, so that it arrives just as the
+  // layer's first circulant needs it and the previous layer's record can stay in place
+  always_ff @(posedge i_clk) begin
+    if (rst) begin
+      rec_read_r <= 1'b0;
+    end else begin
+      rec_read_r <= rec_re;
+    end
+    rec_raddr_r <= rec_raddr;
+    rec_ok_r[1] <= (rec_raddr < ROW_W'(MAX_ROWS)) ? rec_valid_r[rec_raddr] && (rec_tag_r[rec_raddr] == i_rd_tag) : 1'b0;
+    rec_ok_r[2] <= rec_ok_r[1];
+  end
+
   // Keep the RAM ports idle during reset, because their enables come from registers that
   // hold power-up values until the first reset edge
   ym_ram_1r1w #(
@@ -195,10 +216,15 @@ module ym_cnu
     .i_we(rec_we && !rst),
     .i_waddr(rec_waddr),
     .i_wdata(rec_wdata),
-    .i_re(rec_re && !rst),
-    .i_raddr(rec_raddr),
+    .i_re(rec_read_r && !rst),
+    .i_raddr(rec_raddr_r),
     .o_rdata(rec_rdata)
   );
+
+  // A row without a record of this block starts from zero
+  always_comb begin
+    for (int l = 0; l < int'(Z_MAX); l++) rec_old[l] = rec_ok_r[2] ? rec_t'(rec_rdata[l*REC_W+:REC_W]) : '0;
+  end
 
   // Sign stores, one bank per write lane and issue slot. A row issues from the same slot in
   // every iteration of a block, so its signs are read back from the bank of that slot.
@@ -212,7 +238,7 @@ module ym_cnu
 
   for (genvar b = 0; b < 2; b++) begin : g_sign
     for (genvar s = 0; s < int'(NUM_ISSUE); s++) begin : g_issue
-      ym_ram_1r1w #(
+      ym_cnu_sign_ram #(
         .WIDTH(Z_MAX),
         .DEPTH(SIGN_DEPTH)
       ) u_sign_store (
@@ -235,8 +261,8 @@ module ym_cnu
   logic [SLOT_W-1:0] rd_pos_r [NUM_ISSUE][4];
   logic [SLOT_AW-1:0] rd_slot_r [NUM_ISSUE][4];
   logic [3:0] rd_tag_r [NUM_ISSUE];
-  logic rd_rec_ok_r;
   logic rd_bank_r [NUM_ISSUE];
+  logic [SIGN_AW-1:0] rd_sign_addr_r [NUM_ISSUE];
 
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < int'(NUM_ISSUE); s++) begin
@@ -256,13 +282,12 @@ module ym_cnu
         rd_slot_r[s][i] <= rd_slot_r[s][i-1];
       end
       rd_bank_r[s] <= (rd_row[s] < ROW_W'(MAX_ROWS)) ? sign_bank_r[rd_row[s]] : 1'b0;
+      rd_sign_addr_r[s] <= rd_sign_addr[s];
     end
-    rd_rec_ok_r <= (rec_raddr < ROW_W'(MAX_ROWS)) ? rec_valid_r[rec_raddr] && (rec_tag_r[rec_raddr] == i_rd_tag) : 1'b0;
   end
 
   // Layer slots
   rec_t slot_old_r [NUM_SLOTS][Z_MAX];
-  logic [Z_MAX-1:0] slot_sign_r [NUM_SLOTS][MAX_DEG];
   rec_t slot_new_r [NUM_SLOTS][Z_MAX];
   logic [Z_MAX-1:0] slot_sprod_r [NUM_SLOTS];
   logic [Z_MAX*CH_W-1:0] slot_ext_r [NUM_SLOTS];
@@ -281,11 +306,15 @@ module ym_cnu
     assign rd_sign[s] = rd_bank_r[s] ? sign_rdata[1][s] : sign_rdata[0][s];
   end
 
-  // Capture the old record and the old signs one cycle after issue
+  // Keep the layer's fields, old record and extension column in its slot
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < int'(NUM_ISSUE); s++) begin
+      // Form the sign base one cycle after issue, because the issue address already drives
+      // the address pins of every sign RAM
+      if (rd_valid_r[s][0] && rd_first_r[s][0]) begin
+        slot_sign_base_r[rd_slot_r[s][0]] <= rd_sign_addr_r[s] - SIGN_AW'(rd_pos_r[s][0]);
+      end
       if (rd_fire[s] && rd_first[s]) begin
-        slot_sign_base_r[rd_slot[s]] <= rd_sign_addr[s] - SIGN_AW'(rd_pos[s]);
         slot_row_r[rd_slot[s]] <= rd_row[s];
         slot_tag_r[rd_slot[s]] <= i_rd_tag;
         slot_issue_r[rd_slot[s]] <= ISSUE_W'(s);
@@ -298,14 +327,9 @@ module ym_cnu
       // Write the lane-wide slot arrays at constant slot indexes, because a write of each
       // lane at a run-time slot index is built as one write port per lane
       for (int t = 0; t < int'(NUM_SLOTS); t++) begin
-        if (rd_valid_r[s][0] && rd_first_r[s][0] && (rd_slot_r[s][0] == SLOT_AW'(t))) begin
-          for (int l = 0; l < int'(Z_MAX); l++) begin
-            slot_old_r[t][l] <= rd_rec_ok_r ? rec_t'(rec_rdata[l*REC_W+:REC_W]) : '0;
-          end
+        if (rd_valid_r[s][1] && rd_first_r[s][1] && (rd_slot_r[s][1] == SLOT_AW'(t))) begin
+          slot_old_r[t] <= rec_old;
         end
-      end
-      if (rd_valid_r[s][0] && !rd_ext_r[s][0]) begin
-        slot_sign_r[rd_slot_r[s][0]][rd_pos_r[s][0]] <= rd_sign[s];
       end
       for (int t = 0; t < int'(NUM_SLOTS); t++) begin
         if (rd_valid_r[s][2] && rd_ext_r[s][2] && (rd_slot_r[s][2] == SLOT_AW'(t))) begin
@@ -317,20 +341,73 @@ module ym_cnu
     end
   end
 
+  // Old signs of the layers in flight, one bank per layer slot. The layers of a pair sit in
+  // different slots, and a layer is written back by one lane, so every bank sees at most one
+  // write from the issue slots and one read from the write lanes in a cycle.
+  logic [NUM_ISSUE-1:0] hold_write;
+  logic [NUM_SLOTS-1:0] hold_we;
+  logic [HOLD_AW-1:0] hold_waddr [NUM_SLOTS];
+  logic [Z_MAX-1:0] hold_wdata [NUM_SLOTS];
+  logic [NUM_SLOTS-1:0] hold_re;
+  logic [HOLD_AW-1:0] hold_raddr [NUM_SLOTS];
+  logic [Z_MAX-1:0] hold_rdata [NUM_SLOTS];
+
+  for (genvar s = 0; s < int'(NUM_ISSUE); s++) begin : g_hold_write
+    assign hold_write[s] = rd_valid_r[s][0] && !rd_ext_r[s][0];
+  end
+
+  // Route each issue slot and write lane to the bank of its layer slot
+  always_comb begin
+    for (int t = 0; t < int'(NUM_SLOTS); t++) begin
+      hold_we[t] = 1'b0;
+      hold_waddr[t] = HOLD_AW'(rd_pos_r[0][0]);
+      hold_wdata[t] = rd_sign[0];
+      for (int s = 0; s < int'(NUM_ISSUE); s++) begin
+        if (hold_write[s] && (rd_slot_r[s][0] == SLOT_AW'(t))) begin
+          hold_we[t] = 1'b1;
+          hold_waddr[t] = HOLD_AW'(rd_pos_r[s][0]);
+          hold_wdata[t] = rd_sign[s];
+        end
+      end
+      hold_re[t] = 1'b0;
+      hold_raddr[t] = '0;
+      for (int n = 0; n < 2; n++) begin
+        if (i_ln_valid[n] && (i_ln_slot[n] == SLOT_AW'(t))) begin
+          hold_re[t] = 1'b1;
+          hold_raddr[t] = (32'(i_ln_pos[n]) < MAX_DEG) ? HOLD_AW'(i_ln_pos[n]) : '0;
+        end
+      end
+    end
+  end
+
+  for (genvar t = 0; t < int'(NUM_SLOTS); t++) begin : g_hold
+    ym_ram_1r1w #(
+      .WIDTH(Z_MAX),
+      .DEPTH(MAX_DEG)
+    ) u_hold_sign (
+      .i_clk(i_clk),
+      .i_we(hold_we[t] && !rst),
+      .i_waddr(hold_waddr[t]),
+      .i_wdata(hold_wdata[t]),
+      .i_re(hold_re[t] && !rst),
+      .i_raddr(hold_raddr[t]),
+      .o_rdata(hold_rdata[t])
+    );
+  end
+
   // Accumulate min1, min2, index and sign product
   acc_t acc_r[NUM_ISSUE][Z_MAX];
 
   for (genvar s = 0; s < int'(NUM_ISSUE); s++) begin : g_read
-    // Select the old record and carry the old signs ahead of the data, so that the v2c stage
-    // sees them straight from registers
+    // Take the old record at the layer's first circulant and carry the old signs ahead of
+    // the data, so that the v2c stage sees them straight from registers
     rec_t rd_old_r [Z_MAX];
     logic [Z_MAX-1:0] rd_sign_r [1:2];
 
     always_ff @(posedge i_clk) begin
       rd_sign_r[1] <= rd_sign[s];
       rd_sign_r[2] <= rd_sign_r[1];
-      for (int l = 0; l < int'(Z_MAX); l++)
-      rd_old_r[l] <= (32'(rd_slot_r[s][1]) < NUM_SLOTS) ? slot_old_r[rd_slot_r[s][1]][l] : '0;
+      if (rd_valid_r[s][1] && rd_first_r[s][1]) rd_old_r <= rec_old;
     end
 
     // Form v2c three cycles after issue
@@ -448,7 +525,9 @@ module ym_cnu
       rec_valid_r <= '0;
       rec_tag_r <= '0;
     end else begin
-      if (i_blk_start) rec_valid_r <= '0;
+      // Drop only the records of the tag being reused, because the block that ends under the
+      // other tag still reads its own for the layers it has yet to issue
+      if (i_blk_start) rec_valid_r <= rec_valid_r & (i_blk_start_tag ? ~rec_tag_r : rec_tag_r);
       if (fin_valid_r) begin
         rec_valid_r[rec_waddr] <= 1'b1;
         rec_tag_r[rec_waddr] <= fin_tag_r;
@@ -481,8 +560,8 @@ module ym_cnu
     logic ln3_last_r;
     logic [SLOT_W-1:0] ln3_pos_r;
     logic [SLOT_AW-1:0] ln3_slot_r;
-    rec_t ln3_old_r [Z_MAX];
-    logic [Z_MAX-1:0] ln3_sign_r;
+    rec_t ln3_old [Z_MAX];
+    logic [Z_MAX-1:0] ln3_sign;
     logic ln4_valid_r;
     logic ln4_first_r;
     logic ln4_last_r;
@@ -499,7 +578,7 @@ module ym_cnu
     logic [Z_MAX-1:0] change_lanes_r;
     logic [Z_MAX-1:0] parity_lanes_r;
 
-    // Select the old record and signs of the column while its data is in the shift network
+    // Read the old signs of the column while its data is in the shift network
     always_ff @(posedge i_clk) begin
       if (rst) begin
         ln3_valid_r <= 1'b0;
@@ -510,9 +589,14 @@ module ym_cnu
       ln3_last_r <= i_ln_last[n];
       ln3_pos_r <= i_ln_pos[n];
       ln3_slot_r <= i_ln_slot[n];
-      ln3_sign_r <= (32'(i_ln_slot[n]) < NUM_SLOTS) ? ((32'(i_ln_pos[n]) < MAX_DEG) ? slot_sign_r[i_ln_slot[n]][i_ln_pos[n]] : '0) : '0;
+    end
+
+    // Select the old record and the sign bank of the layer's slot
+    assign ln3_sign = (32'(ln3_slot_r) < NUM_SLOTS) ? hold_rdata[ln3_slot_r] : '0;
+
+    always_comb begin
       for (int l = 0; l < int'(Z_MAX); l++)
-      ln3_old_r[l] <= (32'(i_ln_slot[n]) < NUM_SLOTS) ? slot_old_r[i_ln_slot[n]][l] : '0;
+      ln3_old[l] = (32'(ln3_slot_r) < NUM_SLOTS) ? slot_old_r[ln3_slot_r][l] : '0;
     end
 
     always_ff @(posedge i_clk) begin
@@ -530,7 +614,7 @@ module ym_cnu
         value = i_ln_data[n][l*APP_W+:APP_W];
         ln4_old_hd_r[l] <= value[APP_W-1];
         ln4_v2c_r[l*APP_W+:APP_W] <= sat_add((APP_W + 1)'(value),
-            -c2v_value(ln3_old_r[l], ln3_sign_r[l], ln3_pos_r));
+            -c2v_value(ln3_old[l], ln3_sign[l], ln3_pos_r));
       end
     end
 
@@ -613,6 +697,15 @@ module ym_cnu
     a_ln_slot_range :
     assert property (@(posedge i_clk) disable iff (rst) i_ln_valid[n] |-> (32'(i_ln_slot[n]) < NUM_SLOTS));
   end
+  // Every bank of the old signs sees at most one write and one read in a cycle
+  if (DUAL_ISSUE) begin : g_hold_write_check
+    a_hold_write_apart :
+    assert property (@(posedge i_clk) disable iff (rst)
+      hold_write[0] && hold_write[NUM_ISSUE-1] |-> (rd_slot_r[0][0] != rd_slot_r[NUM_ISSUE-1][0]));
+  end
+  a_hold_read_apart :
+  assert property (@(posedge i_clk) disable iff (rst)
+    i_ln_valid[0] && i_ln_valid[1] |-> (i_ln_slot[0] != i_ln_slot[1]));
   a_fin_slot_range :
   assert property (@(posedge i_clk) disable iff (rst) fin_valid_r |-> (32'(fin_slot_r) < NUM_SLOTS));
   a_ext_slot_range :

@@ -268,6 +268,7 @@ module ym_dec
     .i_srst_clear(i_srst_clear),
     .i_blk_ctx(blk_ctx),
     .i_blk_start(blk_start),
+    .i_blk_start_tag(blk_start_tag),
     .i_rd_fire(iss_fire0),
     .i_rd_first(iss_first),
     .i_rd_last(iss_last),

@@ -7,6 +7,7 @@ rtl/lib/macros/fakeregfile_128x64.sv
 rtl/dec/ym_shift.sv
 rtl/dec/ym_crc_wide.sv
 rtl/dec/ym_sched.sv
+rtl/dec/ym_cnu_sign_ram.sv
 rtl/dec/ym_cnu.sv
 rtl/dec/ym_app.sv
 rtl/dec/ym_term.sv
