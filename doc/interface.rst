@@ -870,8 +870,8 @@ Decoder cores
 ~~~~~~~~~~~~~
 
 With ``DEC_CORES`` 2 two decoder cores share the code blocks, so two blocks
-can be decoded at the same time. Each block goes to the lower-numbered idle
-core, and ``PERF_CORE_BLOCKS0`` and ``PERF_CORE_BLOCKS1`` count the blocks
+can be decoded at the same time. Each block goes to the lower-numbered core
+that is not decoding, and ``PERF_CORE_BLOCKS0`` and ``PERF_CORE_BLOCKS1`` count the blocks
 of each core. Code blocks, output writes and completions are in descriptor
 order whichever core decodes a block. A core whose block is finished before
 an older block waits until the older block has been taken by the output

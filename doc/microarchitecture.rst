@@ -111,8 +111,11 @@ bank, extension bank and side state machine. The loader fills the free
 side with the lowest index and appends that index to a load-order queue
 when the block's load starts. Only the side at the head of the queue is
 offered, so no block is dispatched ahead of an older one. With two cores
-the block goes to the lowest-numbered idle core (``o_busy`` low), and with
-one core it goes to core 0 as before. A core still sees two local slots
+the block goes to the lowest-numbered core that holds no side, that is, one
+that has released the side of every block it was given. Such a core may
+still hold a decoded block that waits for the output unit, and it decodes
+the new block meanwhile. With one core every block goes to core 0 as
+before, into its holding register while it decodes the previous one. A core still sees two local slots
 on its 1-bit ``side`` ports and alternates them, and ym_chbuf maps each slot
 to a pool side. Each core selects its read data by a registered pool-side
 index of its own.
