@@ -10,7 +10,7 @@ SYN_THREADS ?= $(shell nproc)
 # Full-size synthesis of each unit in turn, because ym_top at Z_MAX 384 does not fit
 # the memory of a shared build machine; SYN_TOPS=ym_top synthesizes the whole top
 SYN_UNITS := ym_sched ym_shift ym_cnu ym_app ym_term ym_crc_wide \
-  ym_front ym_ingress ym_rrec ym_harq ym_chbuf ym_out
+  ym_front ym_ingress ym_rrec ym_harq ym_chbuf ym_out ym_budget
 SYN_TOPS ?= $(SYN_UNITS)
 SYN_Z_MAX ?= 384
 SYN_PARAMS ?=
@@ -21,12 +21,13 @@ SYN_UNIT_PARAMS_ym_app := Z_MAX=$(SYN_Z_MAX) NUM_SLOTS=4 DUAL_ISSUE=1
 SYN_UNIT_PARAMS_ym_cnu := Z_MAX=$(SYN_Z_MAX) NUM_SLOTS=4 DUAL_ISSUE=1
 SYN_UNIT_PARAMS_ym_chbuf := Z_MAX=$(SYN_Z_MAX) DEC_CORES=2
 SYN_UNIT_PARAMS_ym_out := Z_MAX=$(SYN_Z_MAX) DEC_CORES=2
+SYN_UNIT_PARAMS_ym_budget := DEC_CORES=2
 syn_params = $(if $(filter undefined,$(origin SYN_UNIT_PARAMS_$(1))),Z_MAX=$(SYN_Z_MAX),$(SYN_UNIT_PARAMS_$(1))) $(SYN_PARAMS)
 
 # Layout at the reduced size one unit at a time, the decoder's units apart and
 # the host write arbiter as the top level's own logic
 PNR_BLOCKS ?= ym_front ym_ingress ym_rrec ym_harq ym_chbuf ym_sched ym_app ym_cnu ym_term ym_out \
-  ym_host_wr_arb
+  ym_host_wr_arb ym_budget
 PNR_Z_MAX ?= 96
 PNR_PARAMS ?=
 
@@ -36,6 +37,7 @@ PNR_BLOCK_PARAMS_ym_app = Z_MAX=$(PNR_Z_MAX) NUM_SLOTS=4 DUAL_ISSUE=1
 PNR_BLOCK_PARAMS_ym_cnu = Z_MAX=$(PNR_Z_MAX) NUM_SLOTS=4 DUAL_ISSUE=1
 PNR_BLOCK_PARAMS_ym_chbuf = Z_MAX=$(PNR_Z_MAX) DEC_CORES=2
 PNR_BLOCK_PARAMS_ym_out = Z_MAX=$(PNR_Z_MAX) DEC_CORES=2
+PNR_BLOCK_PARAMS_ym_budget = DEC_CORES=2
 PNR_BLOCK_PARAMS_ym_host_wr_arb =
 pnr_params = $(if $(filter undefined,$(origin PNR_BLOCK_PARAMS_$(1))),Z_MAX=$(PNR_Z_MAX),$(PNR_BLOCK_PARAMS_$(1))) $(PNR_PARAMS)
 PNR_TIMEOUT ?= 7200
