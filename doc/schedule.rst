@@ -132,6 +132,72 @@ dual issue and 334 with single issue (``unit-ym_dec_dual`` and
 rise from about 18 to about 52 cycles per iteration under dual issue, so a
 search that models the second slot should gain more.
 
+Iteration bound
+---------------
+
+The iteration budget charges each block T_iter, a bound on the cycles of one
+full iteration that is formed from three stall tables of the package, as the
+interface specification describes under Iteration budget. The generator fits
+the tables to a second model in rtl/gen/sched_model.py, which follows the
+decoder core cycle for cycle rather than the pipeline model above.
+
+=====================  ========================================================
+Item                   Behaviour of the core model
+=====================  ========================================================
+Write lane             Taken in the cycle after the layer's last read at the
+                       earliest, by the layers in the order their reads ended.
+                       The first write comes 6 cycles after that, which is a
+                       write latency of 7.
+Layer slots            Three with single issue and four with dual issue. Any
+                       free slot can be taken.
+Layer queue            A new layer also waits while the termination unit's
+                       layer queue holds 7 entries.
+Dual issue             Pairs are formed as ym_sched forms them, and the second
+                       row of a pair issues one cycle behind the first.
+=====================  ========================================================
+
+The model matches the core issue for issue. It gives the 334 and 309 cycles
+per iteration of the unit tests and 84 cycles in the high-rate case with
+either schedule.
+
+Because the pipeline state between two issue groups depends only on the
+layers still in flight, the generator can list every state that any sequence
+of groups reaches, over every pruning of the extension rows and every block
+that may come before, with both graphs in one state graph. The single-issue
+graph has 5978 states and the dual-issue graph 71260. An iteration is a path
+from the issue of position 0 to the first issue of the next iteration. The
+tables are chosen per schedule and graph by an integer program that keeps
+every such path within T_iter and minimizes the largest ratio of T_iter to the
+measured cycles in two cases, every row active and the core rows with row 4.
+Paths that exceed the current tables are added as constraints until none is
+left.
+
+A budget decision only ever starts an iteration that follows a full iteration
+of the same block, so the paths start from every state in which an iteration
+ended at the same layer position. The tables are not fitted to the first full
+iteration of a block, which follows another block or a pre-iteration. That
+iteration can take up to 8 cycles more than T_iter in BG1 and 15 cycles more
+in BG2 with single issue, and 10 and 15 cycles more with dual issue. Waits
+outside the core, such as a side that is still loading, are not part of the
+model.
+
+===================  ======  ======  ========  =====
+Case                 Issue   T_iter  Measured  Ratio
+===================  ======  ======  ========  =====
+BG1, every row       single  335     334       1.003
+BG1, core rows, 4    single  84      84        1.000
+BG1, every row       dual    325     309       1.052
+BG1, core rows, 4    dual    88      84        1.048
+BG2, every row       single  234     230       1.017
+BG2, core rows, 4    single  53      52        1.019
+BG2, every row       dual    225     219       1.027
+BG2, core rows, 4    dual    53      52        1.019
+===================  ======  ======  ========  =====
+
+The generator fails when an iteration exceeds T_iter in either schedule or
+graph, or when T_iter lies outside 1.0 to 1.1 times the measured cycles in
+one of the two BG1 cases. BG2 has no stated target.
+
 Package tables
 --------------
 
@@ -151,15 +217,21 @@ ROW_SHIFT              [graph][set][row][slot]    V of the circulant, before red
 LAYER_ROW              [graph][position]          Row at a layer position
 READ_SLOT              [graph][row][k]            Slot of the k-th read
 WRITE_SLOT             [graph][row][k]            Slot of the k-th write
+ITER_STALL_WRAP,       [schedule][graph][row]     Stall counts of T_iter. Schedule 0 is single
+ITER_STALL_NEAR,                                  issue and 1 is dual issue.
+ITER_STALL_FAR
 =====================  =========================  ================================================
 
 Regenerating
 ------------
 
 Run ``python3 rtl/gen/gen_tables.py`` to search again and rewrite both table
-files, which takes under a minute. The search is seeded, so it gives the same
-result every time. ``--emit`` rewrites the files from the committed layer order
-without a search, and ``--check`` only checks the committed files. Each run
-parses the package back, compares every entry of both graphs for all eight
-sets with py3gpp, and runs the schedule model. ``python3 -m pytest rtl/gen``
-runs the same checks.
+files, which takes about 4 minutes. The search and the fit are deterministic,
+so they give the same result every time. ``--emit`` fits the stall tables again
+and rewrites the files from the committed layer order without a search, in
+about 2 minutes, and ``--check`` only checks the committed files, in about 70
+seconds. Each run parses the package back, compares every entry of both graphs
+for all eight sets with py3gpp, runs the schedule model, and checks the
+iteration bound against every state of the core model. Building the two state
+graphs takes most of the time of a check. ``python3 -m pytest rtl/gen`` runs
+the same checks.

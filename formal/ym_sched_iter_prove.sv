@@ -13,7 +13,9 @@ module ym_sched_iter_prove
   input logic         i_flush_valid,
   input logic         i_flush_tag,
   input logic [1:0]   i_handed_off,
-  input logic [1:0]   i_side_complete
+  input logic [1:0]   i_side_complete,
+  input logic [TIME_W-1:0] i_time,
+  input logic [RESV_W-1:0] i_reserve
 );
 
   ym_cb_ctx_t              blk_ctx [2];
@@ -21,6 +23,8 @@ module ym_sched_iter_prove
   logic                    iss_fire;
   logic                    iss_tag;
   logic [ITER_CNT_W-1:0]   iss_iter;
+  logic [1:0]              stop;
+  logic [ITER_CNT_W-1:0]   stop_iter [2];
 
   /* verilator lint_off PINCONNECTEMPTY */  // Only the issued iteration is observed
   ym_sched u_sched (
@@ -59,6 +63,12 @@ module ym_sched_iter_prove
     .i_side_complete(i_side_complete),
     .o_dec_release(),
     .o_dec_release_side(),
+    .i_time(i_time),
+    .i_reserve(i_reserve),
+    .o_budget_slot(),
+    .o_stop(stop),
+    .o_stop_iter(stop_iter),
+    .o_iter_cycles(),
     .o_busy()
   );
   /* verilator lint_on PINCONNECTEMPTY */
@@ -92,6 +102,17 @@ module ym_sched_iter_prove
     end
   end
 
+  // A budget stop ends a full iteration at or after the block's min_iter. TIME and the reserve
+  // are free, so the comparison can decide either way at every boundary.
+  always_comb begin
+    if (live && u_sched.budget_stop) begin
+      assert (!u_sched.gen_in_pre_r);
+      assert (u_sched.gen_iter_r - ITER_CNT_W'(u_sched.gen_pre_r) >=
+              ITER_CNT_W'(blk_ctx[u_sched.gen_tag_r].min_iter));
+      assert (blk_ctx[u_sched.gen_tag_r].budget_en);
+    end
+  end
+
   // Invariants that make the step inductive. The generator counts within its own limit, which
   // is the maximum plus the pre-iterations it runs, never more than the block's pre_iter.
   always_comb begin
@@ -102,6 +123,14 @@ module ym_sched_iter_prove
         assert (u_sched.gen_limit_r == ITER_CNT_W'(blk_ctx[u_sched.gen_tag_r].max_iter) +
                                        ITER_CNT_W'(u_sched.gen_pre_r));
         assert (u_sched.gen_pre_r <= blk_ctx[u_sched.gen_tag_r].pre_iter);
+        assert (u_sched.gen_stop_from_r == ITER_CNT_W'(blk_ctx[u_sched.gen_tag_r].min_iter) +
+                                           ITER_CNT_W'(u_sched.gen_pre_r));
+        assert (u_sched.gen_budget_en_r == blk_ctx[u_sched.gen_tag_r].budget_en);
+        if (u_sched.gen_in_pre_r) begin
+          assert (u_sched.gen_iter_r <= ITER_CNT_W'(u_sched.gen_pre_r));
+        end else begin
+          assert (u_sched.gen_iter_r > ITER_CNT_W'(u_sched.gen_pre_r));
+        end
         if (u_sched.gen_iter_first_r) begin
           assert (u_sched.gen_row_r == LAYER_ROW[u_sched.gen_bg2_r][0]);
           assert (u_sched.gen_deg_r == ROW_DEG[u_sched.gen_bg2_r][LAYER_ROW[u_sched.gen_bg2_r][0]]);

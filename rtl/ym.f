@@ -22,6 +22,7 @@ rtl/front/ym_rrec_walk.sv
 rtl/front/ym_rrec_rmw.sv
 rtl/front/ym_rrec.sv
 rtl/front/ym_chbuf.sv
+rtl/front/ym_budget.sv
 rtl/dec/ym_shift.sv
 rtl/dec/ym_crc_wide.sv
 rtl/dec/ym_sched.sv

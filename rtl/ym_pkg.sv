@@ -64,6 +64,17 @@ package ym_pkg;
   localparam int unsigned WSEL_W = 3;
   localparam int unsigned ROW_W = 6;
 
+  // Deadline-aware iteration budget
+  localparam int unsigned TIME_W = 32;
+  localparam int unsigned SLOT_IDX_W = 4;
+  localparam int unsigned BUDGET_SLOTS = 1 << SLOT_IDX_W;
+  localparam int unsigned SLOT_AFTER_W = 12;
+  localparam int unsigned BLK_AFTER_W = 13;
+  localparam int unsigned RESV_UNIT_W = 16;
+  localparam int unsigned RESV_W = BLK_AFTER_W + RESV_UNIT_W;
+  localparam int unsigned T_ITER_W = 11;
+  localparam int unsigned T_TAIL = 160;
+
   // Descriptor and completion sizes
   localparam int unsigned DESC_BYTES = 64;
   localparam int unsigned CMPL_BYTES = 256;
@@ -104,18 +115,29 @@ package ym_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_PERF_ITERS = 12'h094;
   localparam logic [AXIL_ADDR_W-1:0] REG_PERF_BUSY = 12'h098;
   localparam logic [AXIL_ADDR_W-1:0] REG_PERF_CORE_BLOCKS = 12'h0A0;
+  localparam logic [AXIL_ADDR_W-1:0] REG_TIME = 12'h0B0;
+  localparam logic [AXIL_ADDR_W-1:0] REG_BUDGET_RESERVE = 12'h0B4;
+  localparam logic [AXIL_ADDR_W-1:0] REG_PERF_BUDGET_STOPS = 12'h0B8;
+  localparam logic [AXIL_ADDR_W-1:0] REG_ERR_DEADLINE = 12'h0BC;
+  localparam logic [AXIL_ADDR_W-1:0] REG_ITER_CYCLES = 12'h0C0;
   localparam logic [31:0] ID_VALUE = 32'h594D_4C44;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0001;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0002;
 
   // Interrupt causes
   localparam int unsigned IRQ_CMPL = 0;
   localparam int unsigned IRQ_TAG_DROP = 1;
   localparam int unsigned IRQ_RING_HALT = 2;
   localparam int unsigned IRQ_CMPL_WRITE_ERR = 3;
-  localparam int unsigned IRQ_W = 4;
+  localparam int unsigned IRQ_DEADLINE = 4;
+  localparam int unsigned IRQ_W = 5;
 
   // Job parameters as read from a descriptor
   typedef struct packed {
+    logic budget_en;
+    logic [SLOT_IDX_W-1:0] slot;
+    logic [MAX_ITER_W-1:0] min_iter;
+    logic [TIME_W-1:0] deadline;
+    logic [SLOT_AFTER_W-1:0] slot_blocks_after;
     logic [63:0] cookie;
     logic [63:0] harq_addr;
     logic [63:0] out_addr;
@@ -177,6 +199,11 @@ package ym_pkg;
     logic [MAX_ITER_W-1:0] max_iter;
     logic harq_en;
     logic compand;
+    logic budget_en;
+    logic [SLOT_IDX_W-1:0] slot;
+    logic [MAX_ITER_W-1:0] min_iter;
+    logic [TIME_W-1:0] deadline;
+    logic [BLK_AFTER_W-1:0] blocks_after;
   } ym_cb_ctx_t;
 
   // De-interleaved row segment, ingress to rate recovery
@@ -223,6 +250,7 @@ package ym_pkg;
     ym_cb_ctx_t ctx;
     logic crc_ok;
     logic [ITER_CNT_W-1:0] iters;
+    logic budget_stop;
   } ym_cb_result_t;
 
   // Per-block status entry of a completion
@@ -231,6 +259,9 @@ package ym_pkg;
     logic cb_last;
     logic crc_ok;
     logic [ITER_CNT_W-1:0] iters;
+    logic budget_stop;
+    logic late;
+    logic [TIME_W-1:0] end_time;
   } ym_cb_status_t;
 
   // Transport-block outcome reported by a unit to the completion logic
@@ -247,6 +278,9 @@ package ym_pkg;
   localparam int unsigned CST_OUT_ERR = 3;
   localparam int unsigned CST_TB_CRC_OK = 4;
   localparam int unsigned CST_ALL_CB_OK = 5;
+  localparam int unsigned CST_DEADLINE_MISS = 6;
+  localparam int unsigned CMPL_END_TIME_BYTE = 16;
+  localparam int unsigned CMPL_STOP_BYTE = 224;
 
   // Symmetric saturation to [-127, 127]
   function automatic logic signed [LLR_W-1:0] sat_llr(input logic signed [15:0] value);

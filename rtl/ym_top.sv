@@ -218,6 +218,17 @@ module ym_top
   logic [DEC_CORES-1:0] iter_done;
   logic [DEC_CORES-1:0] core_block;
 
+  // Iteration budget
+  logic [TIME_W-1:0] budget_time;
+  logic time_load;
+  logic [TIME_W-1:0] time_value;
+  logic [RESV_UNIT_W-1:0] reserve_unit;
+  logic [DEC_CORES-1:0] core_start;
+  logic [BLK_AFTER_W-1:0] core_after[DEC_CORES];
+  logic [SLOT_IDX_W-1:0] core_slot[DEC_CORES];
+  logic [RESV_W-1:0] core_reserve[DEC_CORES];
+  logic [15:0] iter_cycles[DEC_CORES];
+
   // Decoder activity, left for a performance monitor with no register yet
   /* verilator lint_off UNUSEDSIGNAL */
   logic [DEC_CORES-1:0] dec_busy;
@@ -231,6 +242,7 @@ module ym_top
 
   // Count the blocks each core hands to the output
   assign core_block = dec_res_valid & dec_res_ready;
+
 
   // Descriptors, registers and completions
   ym_front #(
@@ -313,6 +325,11 @@ module ym_top
     .i_perf_block(cb_status_valid && cb_status_ready),
     .i_perf_core_block(core_block),
     .i_perf_iter(iter_done),
+    .o_time_load(time_load),
+    .o_time_value(time_value),
+    .i_time(budget_time),
+    .o_reserve_unit(reserve_unit),
+    .i_iter_cycles(iter_cycles),
     .o_srst_quiesce(srst_quiesce),
     .o_srst_clear(srst_clear),
     .i_axi_idle(axi_idle),
@@ -461,6 +478,24 @@ module ym_top
     .o_side_complete(side_complete)
   );
 
+  // Time base and reserves
+  ym_budget #(
+    .DEC_CORES(DEC_CORES)
+  ) u_budget (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_srst_clear(srst_clear),
+    .i_time_load(time_load),
+    .i_time_value(time_value),
+    .o_time(budget_time),
+    .i_reserve_unit(reserve_unit),
+    .i_start(core_start),
+    .i_start_slot(core_slot),
+    .i_start_after(core_after),
+    .i_core_slot(core_slot),
+    .o_reserve(core_reserve)
+  );
+
   // Decoder cores
   for (genvar c = 0; c < DEC_CORES; c++) begin : g_core
     ym_dec #(
@@ -473,6 +508,12 @@ module ym_top
       .i_dec_blk_valid(dec_blk_valid[c]),
       .o_dec_blk_ready(dec_blk_ready[c]),
       .i_dec_blk(dec_blk[c]),
+      .i_time(budget_time),
+      .i_reserve(core_reserve[c]),
+      .o_budget_slot(core_slot[c]),
+      .o_budget_start(core_start[c]),
+      .o_budget_after(core_after[c]),
+      .o_iter_cycles(iter_cycles[c]),
       .o_ch_rd0_en(ch_rd0_en[c]),
       .o_ch_rd0_side(ch_rd0_side[c]),
       .o_ch_rd0_col(ch_rd0_col[c]),
@@ -509,6 +550,7 @@ module ym_top
     .i_srst_quiesce(srst_quiesce),
     .i_srst_clear(srst_clear),
     .o_axi_idle(out_axi_idle),
+    .i_time(budget_time),
     .i_tb_out_valid(tb_out_valid),
     .o_tb_out_ready(tb_out_ready),
     .i_tb_out(tb_out),

@@ -3,6 +3,8 @@
 #ifndef YM_REGS_H
 #define YM_REGS_H
 
+#include <stdint.h>
+
 /* Register offsets */
 #define YM_REG_ID               0x000u
 #define YM_REG_VERSION          0x004u
@@ -21,6 +23,9 @@
 #define YM_REG_CMPL_CONS        0x050u
 #define YM_REG_IRQ_STATUS       0x060u
 #define YM_REG_IRQ_ENABLE       0x064u
+#define YM_REG_TIME             0x0B0u
+#define YM_REG_BUDGET_RESERVE   0x0B4u
+#define YM_REG_ITER_CYCLES(c)   (0x0C0u + 4u * (c))  /* c = 0 or 1, read-only */
 
 /* Counters, 32 bits, cleared by any write */
 #define YM_REG_ERR_TAG          0x070u
@@ -33,10 +38,12 @@
 #define YM_REG_PERF_BUSY        0x098u
 #define YM_REG_PERF_CORE_BLOCKS(c)  (0x0A0u + 4u * (c))  /* c = 0 or 1 */
 #define YM_PERF_CORES           2u
+#define YM_REG_PERF_BUDGET_STOPS 0x0B8u
+#define YM_REG_ERR_DEADLINE     0x0BCu
 
 /* Constant register values */
 #define YM_ID_VALUE             0x594D4C44u
-#define YM_VERSION_VALUE        0x00010001u
+#define YM_VERSION_VALUE        0x00010002u
 #define YM_VERSION_MAJOR_SHIFT  16
 #define YM_VERSION_MAJOR_MASK   0xFFFF0000u
 #define YM_VERSION_MINOR_MASK   0x0000FFFFu
@@ -68,6 +75,17 @@
 #define YM_RING_SIZE_RESET           1u
 #define YM_RING_INDEX_MASK           0x0000FFFFu
 
+/* Iteration budget fields */
+#define YM_BUDGET_RESERVE_MASK       0x0000FFFFu
+#define YM_ITER_CYCLES_MASK          0x0000FFFFu
+
+/*
+ * TIME counts cycles and wraps at 32 bits. A write loads the merged value,
+ * and a soft reset keeps it. Compare times by their signed 32-bit
+ * difference, as in YM_TIME_AFTER.
+ */
+#define YM_TIME_AFTER(a, b)          ((int32_t)((uint32_t)(a) - (uint32_t)(b)) > 0)
+
 /*
  * A size write outside YM_RING_SIZE_MIN to YM_RING_SIZE_MAX, and a DESC_PROD
  * or CMPL_CONS write not below the ring size, is ignored. Partial writes
@@ -79,7 +97,8 @@
 #define YM_IRQ_TAG_DROP              (1u << 1)
 #define YM_IRQ_RING_HALT             (1u << 2)
 #define YM_IRQ_CMPL_WRITE_ERR        (1u << 3)
-#define YM_IRQ_ALL                   0x0000000Fu
+#define YM_IRQ_DEADLINE              (1u << 4)
+#define YM_IRQ_ALL                   0x0000001Fu
 
 /* Descriptor layout, byte offsets of little-endian fields */
 #define YM_DESC_BYTES                64u
@@ -93,9 +112,13 @@
 #define YM_DESC_TBS                  8u   /* 24 bits in a 32-bit word */
 #define YM_DESC_G                    12u  /* 32 bits */
 #define YM_DESC_TBS_LBRM             16u  /* 32 bits */
+#define YM_DESC_DEADLINE             20u  /* 32 bits, absolute TIME */
 #define YM_DESC_OUT_ADDR             24u  /* 64 bits */
 #define YM_DESC_HARQ_ADDR            32u  /* 64 bits */
 #define YM_DESC_COOKIE               40u  /* 64 bits */
+#define YM_DESC_BUDGET               48u  /* budget_en and slot */
+#define YM_DESC_MIN_ITER             49u
+#define YM_DESC_SLOT_BLOCKS_AFTER    50u  /* 16 bits */
 
 /* Descriptor byte 2 flags */
 #define YM_DESC_FLAG_BG2             (1u << 0)
@@ -121,6 +144,14 @@
 #define YM_DESC_TBS_MASK             0x00FFFFFFu
 #define YM_LLR_SCALE_ONE             32u
 
+/* Descriptor bytes 48 to 51 fields */
+#define YM_DESC_BUDGET_EN            (1u << 0)
+#define YM_DESC_SLOT_SHIFT           4
+#define YM_DESC_SLOT_MASK            0xF0u
+#define YM_DESC_MIN_ITER_MASK        0x3Fu
+#define YM_DESC_SLOT_BLOCKS_AFTER_MASK 0x0FFFu
+#define YM_NUM_SLOTS                 16u
+
 /* Completion entry layout */
 #define YM_CMPL_BYTES                256u
 #define YM_CMPL_TAG                  0u   /* 16 bits */
@@ -128,7 +159,9 @@
 #define YM_CMPL_NUM_CB               3u
 #define YM_CMPL_ITER_SUM             4u   /* 16 bits */
 #define YM_CMPL_COOKIE               8u   /* 64 bits */
+#define YM_CMPL_END_TIME             16u  /* 32 bits, end time of the last block */
 #define YM_CMPL_CB_STATUS            64u  /* one byte per code block */
+#define YM_CMPL_BUDGET_STOP          224u /* bit r mod 8 of byte 224 + r / 8 */
 #define YM_CMPL_MAX_CB               152u
 
 /* Completion byte 2 flags */
@@ -138,6 +171,7 @@
 #define YM_CMPL_FLAG_OUT_ERR         (1u << 3)
 #define YM_CMPL_FLAG_TB_CRC_OK       (1u << 4)
 #define YM_CMPL_FLAG_ALL_CB_OK       (1u << 5)
+#define YM_CMPL_FLAG_DEADLINE_MISS   (1u << 6)
 
 /* Per-block status byte */
 #define YM_CB_STATUS_CRC_OK          (1u << 7)

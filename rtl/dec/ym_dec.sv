@@ -39,6 +39,14 @@ module ym_dec
   output logic [4:0] o_dec_col_index,
   output logic o_dec_col_last,
 
+  // Iteration budget
+  input  logic [TIME_W-1:0] i_time,
+  input  logic [RESV_W-1:0] i_reserve,
+  output logic [SLOT_IDX_W-1:0] o_budget_slot,
+  output logic o_budget_start,
+  output logic [BLK_AFTER_W-1:0] o_budget_after,
+  output logic [15:0] o_iter_cycles,
+
   // Status and counters
   output logic o_busy,
   output logic o_iter_done,
@@ -99,6 +107,8 @@ module ym_dec
   logic flush_valid;
   logic flush_tag;
   logic [1:0] handed_off;
+  logic [1:0] stop;
+  logic [ITER_CNT_W-1:0] stop_iter [2];
   logic q_full;
   logic [QUEUE_W-1:0] q_wptr;
 
@@ -182,6 +192,14 @@ module ym_dec
     .i_side_complete(i_side_complete),
     .o_dec_release(o_dec_release),
     .o_dec_release_side(o_dec_release_side),
+    .i_time(i_time),
+    .i_reserve(i_reserve),
+    .o_budget_slot(o_budget_slot),
+    .o_budget_start(o_budget_start),
+    .o_budget_after(o_budget_after),
+    .o_stop(stop),
+    .o_stop_iter(stop_iter),
+    .o_iter_cycles(o_iter_cycles),
     .o_busy(sched_busy)
   );
 
@@ -328,6 +346,8 @@ module ym_dec
     .i_layer_done(layer_done),
     .i_layer_qidx(layer_qidx),
     .i_layer_fail(layer_fail),
+    .i_stop(stop),
+    .i_stop_iter(stop_iter),
     .o_flush_valid(flush_valid),
     .o_flush_tag(flush_tag),
     .o_handed_off(handed_off),

@@ -66,6 +66,16 @@ module ym_sched
   output logic o_dec_release,
   output logic o_dec_release_side,
 
+  // Iteration budget
+  input  logic [TIME_W-1:0] i_time,
+  input  logic [RESV_W-1:0] i_reserve,
+  output logic [SLOT_IDX_W-1:0] o_budget_slot,
+  output logic o_budget_start,
+  output logic [BLK_AFTER_W-1:0] o_budget_after,
+  output logic [1:0] o_stop,
+  output logic [ITER_CNT_W-1:0] o_stop_iter [2],
+  output logic [15:0] o_iter_cycles,
+
   output logic o_busy
 );
 
@@ -73,6 +83,9 @@ module ym_sched
   localparam int unsigned POS_W = ROW_W;
   localparam int unsigned POS_SPAN = 1 << POS_W;
   localparam int unsigned MIN_GROUP_LEN = 3;
+  localparam int unsigned SUM_GROUPS = 6;
+  localparam int unsigned SUM_SPAN = (MAX_ROWS + SUM_GROUPS - 1) / SUM_GROUPS;
+  localparam int unsigned SPAN_W = 16;
 
   // Sum the kernel degrees of the rows above a row
   function automatic logic [SIGN_AW-1:0] sign_base(input logic graph, input int unsigned row);
@@ -97,14 +110,36 @@ module ym_sched
   logic [ROW_W-1:0] pos_row [NUM_GRAPHS][POS_SPAN];
   logic [DEG_W-1:0] pos_deg [NUM_GRAPHS][POS_SPAN];
 
+  // Cost of each layer position in T_iter, after an active and after an inactive position,
+  // from the stall tables of the build's schedule. Position 0 is charged the wrap count of
+  // the row at the last active position instead.
+  localparam int unsigned SCHEDULE = DUAL_ISSUE ? 1 : 0;
+
+  logic [T_ITER_W-1:0] pos_cost_near [NUM_GRAPHS][POS_SPAN];
+  logic [T_ITER_W-1:0] pos_cost_far [NUM_GRAPHS][POS_SPAN];
+  logic [STALL_W-1:0] pos_wrap [NUM_GRAPHS][POS_SPAN];
+
   for (genvar g = 0; g < int'(NUM_GRAPHS); g++) begin : g_pos_graph
     for (genvar p = 0; p < int'(POS_SPAN); p++) begin : g_pos
       if (p < int'(NUM_ROWS[g])) begin : g_used
         assign pos_row[g][p] = LAYER_ROW[g][p];
         assign pos_deg[g][p] = ROW_DEG[g][LAYER_ROW[g][p]];
+        assign pos_wrap[g][p] = ITER_STALL_WRAP[SCHEDULE][g][LAYER_ROW[g][p]];
+        if (p == 0) begin : g_first
+          assign pos_cost_near[g][p] = T_ITER_W'(ROW_DEG[g][LAYER_ROW[g][p]]);
+          assign pos_cost_far[g][p] = T_ITER_W'(ROW_DEG[g][LAYER_ROW[g][p]]);
+        end else begin : g_later
+          assign pos_cost_near[g][p] = T_ITER_W'(ROW_DEG[g][LAYER_ROW[g][p]]) +
+                                       T_ITER_W'(ITER_STALL_NEAR[SCHEDULE][g][LAYER_ROW[g][p]]);
+          assign pos_cost_far[g][p] = T_ITER_W'(ROW_DEG[g][LAYER_ROW[g][p]]) +
+                                      T_ITER_W'(ITER_STALL_FAR[SCHEDULE][g][LAYER_ROW[g][p]]);
+        end
       end else begin : g_unused
         assign pos_row[g][p] = '0;
         assign pos_deg[g][p] = '0;
+        assign pos_wrap[g][p] = '0;
+        assign pos_cost_near[g][p] = '0;
+        assign pos_cost_far[g][p] = '0;
       end
     end
   end
@@ -192,6 +227,16 @@ module ym_sched
   logic gen_hold;
   logic gen_drop;
   logic [1:0] flush_r;
+
+  // Budget state of the block being generated
+  logic gen_budget_en_r;
+  logic [ITER_CNT_W-1:0] gen_stop_from_r;
+  logic budget_stop;
+  logic [1:0] stop_r;
+  logic [ITER_CNT_W-1:0] stop_iter_r [2];
+  logic [SLOT_IDX_W-1:0] budget_slot_r;
+  logic budget_start_r;
+  logic [BLK_AFTER_W-1:0] budget_after_r;
 
   // Active positions after the current group, and the next group one group ahead
   logic [MAX_ROWS-1:0] rem_r;
@@ -305,7 +350,7 @@ module ym_sched
   assign gen_emit = gen_active_r && adv && !gen_hold;
   assign gen_layer_end = gen_emit && (gen_k_r == gen_len - 1'b1);
   assign gen_blk_end = gen_layer_end &&
-                       (flush_r[gen_tag_r] || (gen_last_r && (gen_iter_r == gen_limit_r)));
+                       (flush_r[gen_tag_r] || (gen_last_r && (gen_iter_r == gen_limit_r)) || budget_stop);
   assign gen_start = nxt_valid_r && (!gen_active_r || gen_blk_end || gen_drop) && adv;
 
   // Find the active layer positions of a block
@@ -385,9 +430,11 @@ module ym_sched
       gen_in_pre_r <= 1'b0;
       gen_ext_r <= 1'b0;
       gen_last_r <= 1'b0;
+      gen_budget_en_r <= 1'b0;
     end else if (gen_start) begin
       gen_active_r <= 1'b1;
       gen_tag_r <= !gen_tag_r;
+      gen_budget_en_r <= nxt_r.ctx.budget_en;
       gen_in_pre_r <= (nxt_pre != 2'd0);
       gen_iter_r <= ITER_CNT_W'(1);
       gen_row_r <= pos_row[nxt_r.ctx.bg2][0];
@@ -443,6 +490,7 @@ module ym_sched
       gen_et_r <= nxt_r.ctx.early_term;
       gen_act_r <= active_positions(nxt_r.ctx.bg2, nxt_r.active_ext);
       gen_core_r <= core_positions(nxt_r.ctx.bg2);
+      gen_stop_from_r <= ITER_CNT_W'(nxt_r.ctx.min_iter) + ITER_CNT_W'(nxt_pre);
       ctx_r[!gen_tag_r] <= nxt_r.ctx;
       side_r[!gen_tag_r] <= nxt_r.side;
     end
@@ -530,6 +578,197 @@ module ym_sched
     look_last_r <= pair ? !next3_valid_r : !next2_valid_r;
     look_rest_r <= rem_r & ~taken;
   end
+
+  // Iteration bound of the block being generated. The active positions are latched at the
+  // block start, so the bound is ready three cycles later, long before the first decision.
+  logic [T_ITER_W-1:0] cost_part_r [SUM_GROUPS];
+  logic [T_ITER_W-1:0] cost_sum_r;
+  logic [MAX_ROWS-1:0] last_hot_r;
+  logic [STALL_W-1:0] wrap_r;
+  logic [2:0] cost_step_r;
+  logic [T_ITER_W-1:0] t_iter_r [2];
+  logic [SUM_GROUPS*SUM_SPAN-1:0] cost_act;
+  logic [SUM_GROUPS*SUM_SPAN-1:0] cost_prev;
+
+  assign cost_act = (SUM_GROUPS * SUM_SPAN)'(gen_act_r);
+  assign cost_prev = (SUM_GROUPS * SUM_SPAN)'({gen_act_r[MAX_ROWS-2:0], 1'b0});
+
+  // Add the costs of the active positions in groups
+  always_ff @(posedge i_clk) begin
+    for (int j = 0; j < int'(SUM_GROUPS); j++) begin
+      logic [T_ITER_W-1:0] part;
+      part = '0;
+      for (int i = 0; i < int'(SUM_SPAN); i++) begin
+        if (cost_act[j*SUM_SPAN+i]) begin
+          part = part + (cost_prev[j*SUM_SPAN+i] ? pos_cost_near[gen_bg2_r][j*SUM_SPAN+i] :
+                                                   pos_cost_far[gen_bg2_r][j*SUM_SPAN+i]);
+        end
+      end
+      cost_part_r[j] <= part;
+    end
+  end
+
+  // Mark the last active position
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < int'(MAX_ROWS); p++) begin
+      last_hot_r[p] <= (gen_act_r >> p) == MAX_ROWS'(1);
+    end
+  end
+
+  // Add the group sums and select the wrap count
+  always_ff @(posedge i_clk) begin
+    logic [T_ITER_W-1:0] sum;
+    logic [STALL_W-1:0] wrap;
+    sum = '0;
+    for (int j = 0; j < int'(SUM_GROUPS); j++) sum = sum + cost_part_r[j];
+    cost_sum_r <= sum;
+    wrap = '0;
+    for (int p = 0; p < int'(MAX_ROWS); p++) begin
+      if (last_hot_r[p]) wrap = wrap | pos_wrap[gen_bg2_r][p];
+    end
+    wrap_r <= wrap;
+  end
+
+  // Store the bound under the block's tag
+  always_ff @(posedge i_clk) begin
+    if (rst) begin
+      cost_step_r <= '0;
+    end else begin
+      cost_step_r <= {cost_step_r[1:0], gen_start};
+    end
+    if (cost_step_r[2]) t_iter_r[gen_tag_r] <= cost_sum_r + T_ITER_W'(wrap_r);
+  end
+
+  // Deadline comparison, evaluated every cycle for the block being generated, with registered
+  // operands, a carry-save tree and one carry-propagate add. TIME, T_iter and the reserve enter
+  // inverted, so their three carry-ins of one are folded into the T_TAIL constant.
+  localparam logic [TIME_W-1:0] TAIL_TERM = TIME_W'(3) - TIME_W'(T_TAIL);
+
+  logic [TIME_W-1:0] cmp_deadline_r;
+  logic [TIME_W-1:0] cmp_time_r;
+  logic [T_ITER_W-1:0] cmp_iter_r;
+  logic [RESV_W-1:0] cmp_reserve_r;
+  logic [TIME_W-1:0] slack;
+  logic fits_r;
+
+  always_ff @(posedge i_clk) begin
+    cmp_deadline_r <= ctx_r[gen_tag_r].deadline;
+    cmp_time_r <= i_time;
+    cmp_iter_r <= t_iter_r[gen_tag_r];
+    cmp_reserve_r <= i_reserve;
+  end
+
+  // Compress five terms to two
+  always_comb begin
+    logic [TIME_W-1:0] term [5];
+    logic [TIME_W-1:0] sum_a;
+    logic [TIME_W-1:0] carry_a;
+    logic [TIME_W-1:0] sum_b;
+    logic [TIME_W-1:0] carry_b;
+    logic [TIME_W-1:0] sum_c;
+    logic [TIME_W-1:0] carry_c;
+    term[0] = cmp_deadline_r;
+    term[1] = ~cmp_time_r;
+    term[2] = ~TIME_W'(cmp_iter_r);
+    term[3] = ~TIME_W'(cmp_reserve_r);
+    term[4] = TAIL_TERM;
+    sum_a = term[0] ^ term[1] ^ term[2];
+    carry_a = ((term[0] & term[1]) | (term[0] & term[2]) | (term[1] & term[2])) << 1;
+    sum_b = term[3] ^ term[4] ^ sum_a;
+    carry_b = ((term[3] & term[4]) | (term[3] & sum_a) | (term[4] & sum_a)) << 1;
+    sum_c = carry_a ^ carry_b ^ sum_b;
+    carry_c = ((carry_a & carry_b) | (carry_a & sum_b) | (carry_b & sum_b)) << 1;
+    slack = sum_c + carry_c;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rst) begin
+      fits_r <= 1'b1;
+    end else begin
+      fits_r <= !slack[TIME_W-1];
+    end
+  end
+
+  // Stop where the next full iteration would start, after at least min_iter full iterations
+  // and never in a pre-iteration
+  assign budget_stop = gen_layer_end && gen_last_r && gen_budget_en_r && !gen_in_pre_r &&
+                       (gen_iter_r >= gen_stop_from_r) && (gen_iter_r < gen_limit_r) && !fits_r;
+
+  // Report the stopped iteration to the termination unit, which may already hold the
+  // queue entry of the last layer
+  always_ff @(posedge i_clk) begin
+    if (rst) begin
+      stop_r <= '0;
+    end else begin
+      for (int t = 0; t < 2; t++) begin
+        if (gen_start && (1'(t) == !gen_tag_r)) stop_r[t] <= 1'b0;
+        else if (budget_stop && (1'(t) == gen_tag_r)) stop_r[t] <= 1'b1;
+      end
+    end
+    if (budget_stop) stop_iter_r[gen_tag_r] <= gen_iter_r;
+  end
+
+  // Report each block start to the waiting counts. A block in the holding register has not
+  // started, so it still counts as waiting for the block being decoded.
+  always_ff @(posedge i_clk) begin
+    if (rst) begin
+      budget_start_r <= 1'b0;
+      budget_slot_r <= '0;
+      budget_after_r <= '0;
+    end else begin
+      budget_start_r <= gen_start;
+      if (gen_start) begin
+        budget_slot_r <= nxt_r.ctx.slot;
+        budget_after_r <= nxt_r.ctx.blocks_after;
+      end
+    end
+  end
+
+  assign o_stop = stop_r;
+  assign o_stop_iter = stop_iter_r;
+  assign o_budget_slot = budget_slot_r;
+  assign o_budget_start = budget_start_r;
+  assign o_budget_after = budget_after_r;
+
+  // Length of the last full iteration followed by another iteration of its block
+  logic iter_mark;
+  logic mark_valid_r;
+  logic mark_full_r;
+  logic mark_tag_r;
+  logic [ITER_CNT_W-1:0] mark_iter_r;
+  logic [SPAN_W-1:0] span_r;
+  logic [SPAN_W-1:0] iter_cycles_r;
+
+  assign iter_mark = fire && iss_circ_r.iter_first && iss_part_r[0].act && iss_part_r[0].first;
+
+  always_ff @(posedge i_clk) begin
+    if (rst) begin
+      mark_valid_r <= 1'b0;
+      span_r <= '0;
+    end else if (iter_mark) begin
+      mark_valid_r <= 1'b1;
+      span_r <= SPAN_W'(1);
+    end else if (span_r != '1) begin
+      span_r <= span_r + 1'b1;
+    end
+    if (iter_mark) begin
+      mark_full_r <= !iss_circ_r.pre;
+      mark_tag_r <= iss_circ_r.tag;
+      mark_iter_r <= iss_circ_r.iter;
+    end
+  end
+
+  // Keep the status across a soft reset, which drops only the blocks
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      iter_cycles_r <= '0;
+    end else if (iter_mark && mark_valid_r && mark_full_r && !i_srst_clear &&
+                 (mark_tag_r == iss_circ_r.tag) && (iss_circ_r.iter == mark_iter_r + 1'b1)) begin
+      iter_cycles_r <= span_r;
+    end
+  end
+
+  assign o_iter_cycles = iter_cycles_r;
 
   // Hold early-termination requests until the layer boundary
   always_ff @(posedge i_clk) begin
@@ -850,6 +1089,34 @@ module ym_sched
   assert property (@(posedge i_clk) disable iff (rst)
     gen_active_r && look_stage_r[1] && !gen_last_r |-> (next_pos_r < NUM_ROWS[gen_bg2_r]) &&
                                        (!next2_valid_r || (next2_pos_r < NUM_ROWS[gen_bg2_r])));
+  // A budget stop comes only after min_iter full iterations, below the iteration limit and
+  // for a block with budget_en, so a block without it never stops early
+  a_stop_min_iter :
+  assert property (@(posedge i_clk) disable iff (rst)
+    budget_stop |-> !gen_in_pre_r &&
+                    (gen_iter_r >= ITER_CNT_W'(ctx_r[gen_tag_r].min_iter) + ITER_CNT_W'(gen_pre_r)));
+  a_stop_below_max :
+  assert property (@(posedge i_clk) disable iff (rst) budget_stop |-> (gen_iter_r < gen_limit_r));
+  a_stop_budget_en :
+  assert property (@(posedge i_clk) disable iff (rst) budget_stop |-> ctx_r[gen_tag_r].budget_en);
+  a_stop_never_off :
+  assert property (@(posedge i_clk) disable iff (rst)
+    gen_active_r && !ctx_r[gen_tag_r].budget_en |-> !budget_stop && !stop_r[gen_tag_r]);
+  a_stop_at_boundary :
+  assert property (@(posedge i_clk) disable iff (rst) budget_stop |-> gen_blk_end && gen_last_r);
+  // The bound and the comparison follow a new block before its first decision
+  logic [2:0] settle_r;
+
+  always_ff @(posedge i_clk) begin
+    if (rst || gen_start) settle_r <= '0;
+    else if (settle_r != '1) settle_r <= settle_r + 1'b1;
+  end
+
+  a_compare_settled :
+  assert property (@(posedge i_clk) disable iff (rst) gen_layer_end && gen_last_r |-> (settle_r == '1));
+  // Exactly one position supplies the wrap count of the bound
+  a_wrap_one_position :
+  assert property (@(posedge i_clk) disable iff (rst) gen_active_r && |settle_r |-> $onehot(last_hot_r));
   // A side is released once per block
   a_release_once :
   assert property (@(posedge i_clk) disable iff (rst) !(drop_done && fire && iss_circ_r.blk_last));

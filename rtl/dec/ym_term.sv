@@ -37,6 +37,10 @@ module ym_term
   input  logic [QUEUE_W-1:0] i_layer_qidx [2],
   input  logic [1:0] i_layer_fail,
 
+  // Iterations stopped by the budget, per tag
+  input  logic [1:0] i_stop,
+  input  logic [ITER_CNT_W-1:0] i_stop_iter [2],
+
   // Early termination and snapshot ownership
   output logic o_flush_valid,
   output logic o_flush_tag,
@@ -174,6 +178,11 @@ module ym_term
   logic pend_max_r;
   logic pend_et_r;
   logic pend_fail_r;
+  logic pend_stop_r;
+  logic stop_hit;
+
+  // An iteration that the budget stopped ends its block like the last one
+  assign stop_hit = i_stop[head.tag] && (i_stop_iter[head.tag] == head.iter);
 
   assign crc_sel = (i_blk_ctx[head.tag].num_cb > CB_IDX_W'(1)) ? 2'd1 :
                    (i_blk_ctx[head.tag].tb_crc24 ? 2'd0 : 2'd2);
@@ -200,9 +209,10 @@ module ym_term
     if (iter_end) begin
       pend_tag_r <= head.tag;
       pend_iter_r <= head.iter;
-      pend_max_r <= head.iter_max;
+      pend_max_r <= head.iter_max || stop_hit;
       pend_et_r <= head.early_term;
       pend_fail_r <= iter_fail;
+      pend_stop_r <= stop_hit && !head.iter_max;
     end
   end
 
@@ -227,6 +237,7 @@ module ym_term
   logic out_tag_r;
   logic out_crc_ok_r;
   logic [ITER_CNT_W-1:0] out_iters_r;
+  logic out_stop_r;
   logic [4:0] out_col_r;
   logic [4:0] out_num_cols;
 
@@ -257,6 +268,7 @@ module ym_term
       out_tag_r <= pend_tag_r;
       out_crc_ok_r <= crc_ok;
       out_iters_r <= pend_iter_r;
+      out_stop_r <= pend_stop_r && !pass;
     end
   end
 
@@ -265,6 +277,7 @@ module ym_term
   assign o_dec_res.ctx = i_blk_ctx[out_tag_r];
   assign o_dec_res.crc_ok = out_crc_ok_r;
   assign o_dec_res.iters = out_iters_r;
+  assign o_dec_res.budget_stop = out_stop_r;
   assign o_dec_col_valid = (out_state_r == OUT_COLS) && !rst;
   assign o_dec_col_data = (out_col_r < 5'(HD_COLS)) ? snap_r[out_col_r] : '0;
   assign o_dec_col_index = out_col_r;
@@ -308,6 +321,11 @@ module ym_term
                                  ITER_CNT_W'(i_blk_ctx[pend_tag_r].pre_iter)));
   a_max_ends :
   assert property (@(posedge i_clk) disable iff (rst) crc_done && pend_max_r |-> finish);
+  // A budget stop is reported only for a block with budget_en, after min_iter iterations
+  a_stop_budget_en :
+  assert property (@(posedge i_clk) disable iff (rst)
+    o_dec_res_valid && o_dec_res.budget_stop |-> o_dec_res.ctx.budget_en &&
+                                               (o_dec_res.iters >= ITER_CNT_W'(o_dec_res.ctx.min_iter)));
   // Handshake stability
   a_res_stable :
   assert property (@(posedge i_clk) disable iff (rst)

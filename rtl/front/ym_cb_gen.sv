@@ -28,11 +28,17 @@ module ym_cb_gen
   logic load;
   logic emit;
   logic last;
+  logic [CB_IDX_W-1:0] blocks_later;
+  logic [BLK_AFTER_W-1:0] blocks_left;
 
   assign o_tb_ready = !active_r;
   assign load = i_tb_valid && !active_r;
   assign emit = active_r && (!out_valid_r || i_cb_rrec_ready);
   assign last = (index_r == tb_r.num_cb - 1'b1);
+
+  // Count the blocks of the slot that follow this one
+  assign blocks_later = tb_r.num_cb - 1'b1 - index_r;
+  assign blocks_left = BLK_AFTER_W'(blocks_later) + BLK_AFTER_W'(tb_r.job.slot_blocks_after);
 
   // Walk the blocks of the held transport block
   always_ff @(posedge i_clk) begin
@@ -80,6 +86,11 @@ module ym_cb_gen
       out_r.max_iter <= tb_r.job.max_iter;
       out_r.harq_en <= tb_r.job.harq_en;
       out_r.compand <= tb_r.job.compand;
+      out_r.budget_en <= tb_r.job.budget_en;
+      out_r.slot <= tb_r.job.slot;
+      out_r.min_iter <= tb_r.job.min_iter;
+      out_r.deadline <= tb_r.job.deadline;
+      out_r.blocks_after <= blocks_left;
     end
   end
 
@@ -95,6 +106,8 @@ module ym_cb_gen
   )));
   a_legal_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load |-> !i_tb.desc_err && i_tb.num_cb != '0);
+  a_blocks_left :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) emit |-> index_r < tb_r.num_cb);
 `endif
 
 endmodule

@@ -56,6 +56,8 @@ module ym_cmpl
   output logic o_len_err_event,
   output logic o_harq_err_event,
   output logic o_out_err_event,
+  output logic o_deadline_event,
+  output logic o_budget_stop_event,
   output logic o_idle,
   output logic [TB_CNT_W-1:0] o_tb_count
 );
@@ -67,7 +69,9 @@ module ym_cmpl
   localparam int unsigned WRITE_CNT_W = $clog2(MAX_WRITES + 1);
   localparam int unsigned W_DEPTH = 2;
   localparam int unsigned W_CNT_W = $clog2(W_DEPTH + 1);
-  localparam int unsigned HEADER_W = 128;
+  localparam int unsigned HEADER_W = 8 * (CMPL_END_TIME_BYTE + TIME_W / 8);
+  localparam int unsigned STOP_BIT = 8 * (CMPL_STOP_BYTE - (CMPL_BEATS - 1) * AXI_STRB_W);
+  localparam int unsigned FLAG_W = 5;
   localparam int unsigned DONE_W = $bits(ym_tb_done_t);
 
   typedef struct packed {
@@ -119,6 +123,10 @@ module ym_cmpl
   logic [15:0] iter_sum_r [SLOTS];
   logic [SLOTS-1:0] all_ok_r;
   logic [CB_IDX_W-1:0] slot_count_r [SLOTS];
+  logic [SLOTS-1:0] miss_r;
+  logic [TIME_W-1:0] end_time_r [SLOTS];
+  logic [MAX_CB-1:0] stop_r [SLOTS];
+  logic [MAX_CB-1:0] stop_merged;
 
   logic status_take;
   logic [AXI_DATA_W-1:0] stage_merged;
@@ -148,6 +156,7 @@ module ym_cmpl
   logic gen_valid_r;
   beat_kind_t gen_kind_r;
   logic gen_last_r;
+  logic [MAX_CB-1:0] gen_stop_r;
   logic gen_step;
   logic gen_read;
   beat_kind_t gen_kind;
@@ -157,8 +166,8 @@ module ym_cmpl
   logic [W_CNT_W-1:0] w_fifo_count;
   logic [AXI_DATA_W:0] w_fifo_out;
 
-  logic [3:0] issued_flags;
-  logic [3:0] posted_flags;
+  logic [FLAG_W-1:0] issued_flags;
+  logic [FLAG_W-1:0] posted_flags;
   logic flags_ready;
   logic flags_valid;
 
@@ -259,27 +268,40 @@ module ym_cmpl
     stage_merged[8*i_cb_status.cb_idx[5:0]+:8] = status_byte;
   end
 
+  // Start the budget-stop bits afresh at the first block of a transport block
+  always_comb begin
+    stop_merged = (wcount_r == '0) ? '0 : stop_r[wslot_r];
+    if (32'(i_cb_status.cb_idx) < MAX_CB) stop_merged[i_cb_status.cb_idx] = i_cb_status.budget_stop;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_srst_clear) begin
       wslot_r <= 1'b0;
       wcount_r <= '0;
       stage_r <= '0;
       all_ok_r <= '0;
+      miss_r <= '0;
       for (int s = 0; s < SLOTS; s++) begin
         iter_sum_r[s] <= '0;
         slot_count_r[s] <= '0;
+        end_time_r[s] <= '0;
+        stop_r[s] <= '0;
       end
     end else if (status_take) begin
       stage_r <= status_flush ? '0 : stage_merged;
       slot_count_r[wslot_r] <= wcount_r + 1'b1;
+      stop_r[wslot_r] <= stop_merged;
       if (wcount_r == '0) begin
         iter_sum_r[wslot_r] <= 16'(i_cb_status.iters);
         all_ok_r[wslot_r] <= i_cb_status.crc_ok;
+        miss_r[wslot_r] <= i_cb_status.late;
       end else begin
         iter_sum_r[wslot_r] <= iter_sum_r[wslot_r] + 16'(i_cb_status.iters);
         all_ok_r[wslot_r] <= all_ok_r[wslot_r] && i_cb_status.crc_ok;
+        miss_r[wslot_r] <= miss_r[wslot_r] || i_cb_status.late;
       end
       if (i_cb_status.cb_last) begin
+        end_time_r[wslot_r] <= i_cb_status.end_time;
         wcount_r <= '0;
         wslot_r <= !wslot_r;
       end else begin
@@ -320,6 +342,7 @@ module ym_cmpl
       flags[CST_OUT_ERR] = out_done.err;
       flags[CST_TB_CRC_OK] = out_done.tb_crc_ok;
       flags[CST_ALL_CB_OK] = all_ok_r[rslot_r];
+      flags[CST_DEADLINE_MISS] = miss_r[rslot_r];
     end
     header = '0;
     header[15:0] = info.tag;
@@ -327,6 +350,7 @@ module ym_cmpl
     header[31:24] = info.num_cb;
     header[47:32] = info.desc_err ? 16'd0 : iter_sum_r[rslot_r];
     header[127:64] = info.cookie;
+    header[8*CMPL_END_TIME_BYTE+:TIME_W] = info.desc_err ? '0 : end_time_r[rslot_r];
   end
 
   // Issue addresses and count responses
@@ -357,6 +381,7 @@ module ym_cmpl
 
   // Hold the error flags of each issued entry until CMPL_PROD passes it
   assign issued_flags = {
+    !info.desc_err && miss_r[rslot_r],
     info.desc_err,
     !info.desc_err && ing_done.err,
     !info.desc_err && harq_done.err,
@@ -366,7 +391,7 @@ module ym_cmpl
   /* verilator lint_off PINCONNECTEMPTY */
   // The write count already bounds this queue, so its occupancy is not needed
   ym_fifo #(
-    .WIDTH(4),
+    .WIDTH(FLAG_W),
     .DEPTH(MAX_WRITES)
   ) u_flags_fifo (
     .i_clk(i_clk),
@@ -432,15 +457,18 @@ module ym_cmpl
     if (gen_step) begin
       gen_kind_r <= gen_kind;
       gen_last_r <= (job_beat_r == 2'(CMPL_BEATS - 1));
+      gen_stop_r <= (job_beat_r == 2'(CMPL_BEATS - 1) && job_uses_slot_r) ? stop_r[job_slot_r] : '0;
     end
   end
 
+  // Merge the budget-stop bits into the last beat
   always_comb begin
     case (gen_kind_r)
       BEAT_HEADER: gen_data = AXI_DATA_W'(job_header_r);
       BEAT_STATUS: gen_data = ram_rdata;
       default: gen_data = '0;
     endcase
+    gen_data[STOP_BIT+:MAX_CB] = gen_data[STOP_BIT+:MAX_CB] | gen_stop_r;
   end
 
   ym_fifo #(
@@ -475,6 +503,8 @@ module ym_cmpl
   assign o_len_err_event = response && posted_flags[2];
   assign o_harq_err_event = response && posted_flags[1];
   assign o_out_err_event = response && posted_flags[0];
+  assign o_deadline_event = response && posted_flags[4];
+  assign o_budget_stop_event = status_take && i_cb_status.budget_stop;
   // An entry whose address the arbiter has not taken when the soft reset starts is never
   // written, so its address and beats do not hold the quiesce phase
   assign o_idle = (!awvalid_r && !job_busy_r && !gen_valid_r && !o_cmpl_wvalid && (writes_r == '0))

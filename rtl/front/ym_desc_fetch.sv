@@ -69,6 +69,11 @@ module ym_desc_fetch
     job.out_addr = beat[192+:64];
     job.harq_addr = beat[256+:64];
     job.cookie = beat[320+:64];
+    job.deadline = beat[160+:TIME_W];
+    job.budget_en = beat[384];
+    job.slot = beat[388+:SLOT_IDX_W];
+    job.min_iter = beat[392+:MAX_ITER_W];
+    job.slot_blocks_after = beat[400+:SLOT_AFTER_W];
     return job;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */

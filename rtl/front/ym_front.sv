@@ -95,6 +95,13 @@ module ym_front
   input  logic [DEC_CORES-1:0] i_perf_core_block,
   input  logic [DEC_CORES-1:0] i_perf_iter,
 
+  // Iteration budget
+  output logic o_time_load,
+  output logic [TIME_W-1:0] o_time_value,
+  input  logic [TIME_W-1:0] i_time,
+  output logic [RESV_UNIT_W-1:0] o_reserve_unit,
+  input  logic [15:0] i_iter_cycles[DEC_CORES],
+
   // Soft reset
   output logic o_srst_quiesce,
   output logic o_srst_clear,
@@ -149,6 +156,8 @@ module ym_front
   logic len_err_event;
   logic harq_err_event;
   logic out_err_event;
+  logic deadline_event;
+  logic budget_stop_event;
 
   ym_regs #(
     .Z_MAX(Z_MAX),
@@ -183,12 +192,17 @@ module ym_front
     .o_cmpl_size(cmpl_size),
     .o_cmpl_cons(cmpl_cons),
     .o_srst_request(srst_request),
+    .o_time_load(o_time_load),
+    .o_time_value(o_time_value),
+    .o_reserve_unit(o_reserve_unit),
     .i_srst_active(srst_active),
     .i_srst_clear(srst_clear),
     .i_busy(busy),
     .i_halted(halted),
     .i_desc_cons(desc_cons),
     .i_cmpl_prod(cmpl_prod),
+    .i_time(i_time),
+    .i_iter_cycles(i_iter_cycles),
     .i_cmpl_event(cmpl_event),
     .i_cmpl_write_err(cmpl_write_err),
     .i_halt_event(halt_event),
@@ -200,6 +214,8 @@ module ym_front
     .i_perf_block(i_perf_block),
     .i_perf_core_block(i_perf_core_block),
     .i_perf_iter(i_perf_iter),
+    .i_budget_stop_event(budget_stop_event),
+    .i_deadline_event(deadline_event),
     .o_irq(o_irq)
   );
 
@@ -384,6 +400,8 @@ module ym_front
     .o_len_err_event(len_err_event),
     .o_harq_err_event(harq_err_event),
     .o_out_err_event(out_err_event),
+    .o_deadline_event(deadline_event),
+    .o_budget_stop_event(budget_stop_event),
     .o_idle(cmpl_idle),
     .o_tb_count(tb_count)
   );

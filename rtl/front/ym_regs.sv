@@ -42,6 +42,9 @@ module ym_regs
   output logic [16:0] o_cmpl_size,
   output logic [15:0] o_cmpl_cons,
   output logic o_srst_request,
+  output logic o_time_load,
+  output logic [TIME_W-1:0] o_time_value,
+  output logic [RESV_UNIT_W-1:0] o_reserve_unit,
 
   input  logic i_srst_active,
   input  logic i_srst_clear,
@@ -49,6 +52,8 @@ module ym_regs
   input  logic i_halted,
   input  logic [15:0] i_desc_cons,
   input  logic [15:0] i_cmpl_prod,
+  input  logic [TIME_W-1:0] i_time,
+  input  logic [15:0] i_iter_cycles[DEC_CORES],
 
   input  logic i_cmpl_event,
   input  logic i_cmpl_write_err,
@@ -61,11 +66,13 @@ module ym_regs
   input  logic i_perf_block,
   input  logic [DEC_CORES-1:0] i_perf_core_block,
   input  logic [DEC_CORES-1:0] i_perf_iter,
+  input  logic i_budget_stop_event,
+  input  logic i_deadline_event,
 
   output logic o_irq
 );
 
-  localparam int unsigned NUM_COUNTERS = 10;
+  localparam int unsigned NUM_COUNTERS = 12;
   localparam int unsigned CNT_ERR_TAG = 0;
   localparam int unsigned CNT_ERR_DESC = 1;
   localparam int unsigned CNT_ERR_LENGTH = 2;
@@ -76,6 +83,8 @@ module ym_regs
   localparam int unsigned CNT_PERF_BUSY = 7;
   localparam int unsigned CNT_PERF_CORE0 = 8;
   localparam int unsigned CNT_PERF_CORE1 = 9;
+  localparam int unsigned CNT_PERF_BUDGET_STOPS = 10;
+  localparam int unsigned CNT_ERR_DEADLINE = 11;
   localparam int unsigned MAX_CORES = 2;
   localparam logic [16:0] RING_MAX = 17'd65536;
 
@@ -102,6 +111,8 @@ module ym_regs
       CNT_PERF_ITERS: return REG_PERF_ITERS;
       CNT_PERF_CORE0: return REG_PERF_CORE_BLOCKS;
       CNT_PERF_CORE1: return REG_PERF_CORE_BLOCKS + AXIL_ADDR_W'(4);
+      CNT_PERF_BUDGET_STOPS: return REG_PERF_BUDGET_STOPS;
+      CNT_ERR_DEADLINE: return REG_ERR_DEADLINE;
       default: return REG_PERF_BUSY;
     endcase
   endfunction
@@ -137,6 +148,7 @@ module ym_regs
   logic [IRQ_W-1:0] irq_status_r;
   logic [IRQ_W-1:0] irq_enable_r;
   logic write_err_r;
+  logic [RESV_UNIT_W-1:0] reserve_r;
   logic [31:0] counter_r [NUM_COUNTERS];
 
   logic do_write;
@@ -147,6 +159,7 @@ module ym_regs
   logic [IRQ_W-1:0] irq_clear;
   logic [1:0] count_step [NUM_COUNTERS];
   logic [MAX_CORES-1:0] core_block;
+  logic [15:0] iter_cycles[MAX_CORES];
   logic [31:0] read_value;
 
   always_ff @(posedge i_clk) begin
@@ -196,12 +209,18 @@ module ym_regs
     irq_set[IRQ_TAG_DROP] = i_tag_drop;
     irq_set[IRQ_RING_HALT] = i_halt_event;
     irq_set[IRQ_CMPL_WRITE_ERR] = i_cmpl_write_err;
+    irq_set[IRQ_DEADLINE] = i_deadline_event;
     irq_clear = '0;
     if (do_write && waddr == REG_IRQ_STATUS && wstrb[0]) irq_clear = wdata[IRQ_W-1:0];
   end
 
-  // Widen the per-core pulses to the two counters of the register map
+  // Widen the per-core inputs to the two registers of the register map
   assign core_block = MAX_CORES'(i_perf_core_block);
+
+  always_comb begin
+    for (int c = 0; c < MAX_CORES; c++) iter_cycles[c] = '0;
+    for (int c = 0; c < DEC_CORES; c++) iter_cycles[c] = i_iter_cycles[c];
+  end
 
   // Collect counter events
   always_comb begin
@@ -215,6 +234,8 @@ module ym_regs
     count_step[CNT_PERF_BUSY] = {1'b0, i_busy};
     count_step[CNT_PERF_CORE0] = {1'b0, core_block[0]};
     count_step[CNT_PERF_CORE1] = {1'b0, core_block[1]};
+    count_step[CNT_PERF_BUDGET_STOPS] = {1'b0, i_budget_stop_event};
+    count_step[CNT_ERR_DEADLINE] = {1'b0, i_deadline_event};
   end
 
   // Update the register file
@@ -230,6 +251,7 @@ module ym_regs
       irq_status_r <= '0;
       irq_enable_r <= '0;
       write_err_r <= 1'b0;
+      reserve_r <= '0;
       for (int c = 0; c < NUM_COUNTERS; c++) counter_r[c] <= '0;
     end else begin
       irq_status_r <= (irq_status_r & ~irq_clear) | irq_set;
@@ -273,6 +295,7 @@ module ym_regs
             end
           end
           REG_IRQ_ENABLE: if (wstrb[0]) irq_enable_r <= wdata[IRQ_W-1:0];
+          REG_BUDGET_RESERVE: reserve_r <= RESV_UNIT_W'(merge(32'(reserve_r), wdata, wstrb));
           default: ;
         endcase
       end
@@ -286,6 +309,10 @@ module ym_regs
   end
 
   assign o_srst_request = do_write && (waddr == REG_CONTROL) && wstrb[0] && wdata[1];
+
+  // Load the outside time counter with the written bytes merged over its current value
+  assign o_time_load = do_write && (waddr == REG_TIME);
+  assign o_time_value = merge(i_time, wdata, wstrb);
 
   // Select the read value
   always_comb begin
@@ -325,6 +352,12 @@ module ym_regs
       REG_PERF_BUSY: read_value = counter_r[CNT_PERF_BUSY];
       REG_PERF_CORE_BLOCKS: read_value = counter_r[CNT_PERF_CORE0];
       REG_PERF_CORE_BLOCKS + AXIL_ADDR_W'(4): read_value = counter_r[CNT_PERF_CORE1];
+      REG_TIME: read_value = i_time;
+      REG_BUDGET_RESERVE: read_value = 32'(reserve_r);
+      REG_PERF_BUDGET_STOPS: read_value = counter_r[CNT_PERF_BUDGET_STOPS];
+      REG_ERR_DEADLINE: read_value = counter_r[CNT_ERR_DEADLINE];
+      REG_ITER_CYCLES: read_value = 32'(iter_cycles[0]);
+      REG_ITER_CYCLES + AXIL_ADDR_W'(4): read_value = 32'(iter_cycles[1]);
       default: ;
     endcase
   end
@@ -362,6 +395,7 @@ module ym_regs
   assign o_cmpl_base = cmpl_base_r;
   assign o_cmpl_size = cmpl_size_r;
   assign o_cmpl_cons = cmpl_cons_r;
+  assign o_reserve_unit = reserve_r;
   assign o_irq = |(irq_status_r & irq_enable_r);
 
 `ifndef SYNTHESIS

@@ -9,6 +9,7 @@ import os
 import random
 import re
 import sys
+import time
 
 import numpy as np
 from py3gpp.nrDLSCHInfo import getZarray
@@ -16,6 +17,7 @@ from py3gpp.nrLDPCEncode import _load_basegraph
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, HERE)
+import iter_bound  # noqa: E402
 import sched_model  # noqa: E402
 
 ROOT = os.path.dirname(os.path.dirname(HERE))
@@ -40,6 +42,7 @@ ILS_W = 3
 DEG_W = 5
 SLOT_W = 5
 EXP_W = 4
+STALL_W = 5
 
 # Search settings, fixed so the result is reproducible
 SEED = 20260
@@ -49,6 +52,10 @@ P_SEARCH = sched_model.P_WORST
 # Target of the requirements for BG1 with every extension row active
 BG1_TARGET = 1.1 * 316 + 8
 THROUGHPUT_TARGET = 79 + 12
+
+# Largest ratio of the iteration bound T_iter to a measured iteration that the
+# specification aims at, with every extension row active and in the high-rate case
+T_ITER_RATIO = 1.1
 
 
 # ---------------------------------------------------------------------------
@@ -243,6 +250,92 @@ def search_order(graph, log):
 
 
 # ---------------------------------------------------------------------------
+# Stall counts of the iteration bound
+
+
+SCHEDULES = ("single", "dual")
+
+
+def bound_cases(graph):
+    """Rows of the cases the bound is fitted to: every row active, and the high-rate case."""
+    order = graph["layer_order"]
+    return [("every row", list(order)), ("core rows and row 4", order[:CORE_ROWS] + [CORE_ROWS])]
+
+
+def bound_targets(graph, dual, core):
+    """(case, charged stall variables, circulants, measured cycles) of the fitted cases."""
+    order = graph["layer_order"]
+    deg = [len(c) for c in graph["cols"]]
+    targets = []
+    for name, rows in bound_cases(graph):
+        measured = max(sched_model.core_iteration_cycles(graph, rows, dual, core=core))
+        targets.append((name, iter_bound.case_stalls(order, rows, len(order)),
+                        sum(deg[r] for r in rows), measured))
+    return targets
+
+
+def state_graphs(graphs, log, cache):
+    """The state graph of both graphs for each schedule, built once per run."""
+    if not cache:
+        core = sched_model.core_rows(graphs)
+        for dual in (False, True):
+            cache.append(iter_bound.StateGraph(graphs, dual, core, log=log))
+    return cache
+
+
+def add_stall(graphs, log, cache):
+    log("Fitting the stall tables of the iteration bound")
+    states = state_graphs(graphs, log, cache)
+    core = sched_model.core_rows(graphs)
+    for g in graphs:
+        g["iter_stall"] = []
+    for dual in (False, True):
+        for g in graphs:
+            log("  %s %s issue" % (g["name"], SCHEDULES[dual]))
+            bound = iter_bound.Bound(states[dual], g["bg2"])
+            targets = [t[1:] for t in bound_targets(g, dual, core)]
+            stall = iter_bound.fit(bound, targets, (1 << STALL_W) - 1, log=log)
+            g["iter_stall"].append(iter_bound.split(stall, len(g["cols"])))
+
+
+def check_stall(graphs, log, cache):
+    """Check that the stall tables bound every iteration and meet the ratio in BG1."""
+    failures = []
+    for g in graphs:
+        for dual in (False, True):
+            for kind in iter_bound.KINDS:
+                table = g["iter_stall"][dual][kind]
+                if len(table) != len(g["cols"]) or min(table) < 0 or max(table) >= 1 << STALL_W:
+                    failures.append("%s %s %s stall table has %d entries from %d to %d"
+                                    % (g["name"], SCHEDULES[dual], kind, len(table),
+                                       min(table), max(table)))
+    if failures:
+        return failures
+    states = state_graphs(graphs, log, cache)
+    core = sched_model.core_rows(graphs)
+    for dual in (False, True):
+        for g in graphs:
+            name = "%s %s issue" % (g["name"], SCHEDULES[dual])
+            stall = iter_bound.join(g["iter_stall"][dual])
+            bound = iter_bound.Bound(states[dual], g["bg2"])
+            over, first = bound.worst(stall)
+            log("  %s: largest excess over T_iter %d cycles, %d in the first iteration of a block"
+                % (name, over, first))
+            if over > 0:
+                failures.append("%s: an iteration takes %d cycles more than T_iter"
+                                % (name, over))
+            for case, charged, degree, measured in bound_targets(g, dual, core):
+                value = degree + int(sum(stall[v] for v in charged))
+                fits = measured <= value <= T_ITER_RATIO * measured
+                log("  %s %-20s T_iter %4d  measured %4d  ratio %.3f%s"
+                    % (name, case, value, measured, value / measured,
+                       "" if fits else "  outside 1 to %.1f" % T_ITER_RATIO))
+                if g["bg2"] == 0 and not fits:
+                    failures.append("%s %s: T_iter %d, measured %d" % (name, case, value, measured))
+    return failures
+
+
+# ---------------------------------------------------------------------------
 # Checks
 
 
@@ -350,6 +443,10 @@ def table_values(graphs):
         writes = g["write_order"] + [[]] * (MAX_ROWS - len(g["write_order"]))
         t["READ_SLOT"].append(padded(reads, MAX_DEG))
         t["WRITE_SLOT"].append(padded(writes, MAX_DEG))
+    for kind in iter_bound.KINDS:
+        t["ITER_STALL_" + kind.upper()] = [
+            [padded([g["iter_stall"][dual][kind]], MAX_ROWS)[0] for g in graphs]
+            for dual in (False, True)]
     return t
 
 
@@ -373,6 +470,12 @@ SV_TABLES = [
      "Slot of the k-th read of a row"),
     ("WRITE_SLOT", ("SLOT_W", SLOT_W), ["NUM_GRAPHS", "MAX_ROWS", "MAX_DEG"],
      "Slot of the k-th write of a row"),
+    ("ITER_STALL_WRAP", ("STALL_W", STALL_W), ["NUM_SCHEDULES", "NUM_GRAPHS", "MAX_ROWS"],
+     "Stall counts of T_iter at position 0, by the row at the last active position"),
+    ("ITER_STALL_NEAR", ("STALL_W", STALL_W), ["NUM_SCHEDULES", "NUM_GRAPHS", "MAX_ROWS"],
+     "Stall counts of T_iter at a later position whose previous position is active"),
+    ("ITER_STALL_FAR", ("STALL_W", STALL_W), ["NUM_SCHEDULES", "NUM_GRAPHS", "MAX_ROWS"],
+     "Stall counts of T_iter at a later position whose previous position is inactive"),
 ]
 
 SV_HEADER = """\
@@ -381,7 +484,9 @@ SV_HEADER = """\
 // Generated by rtl/gen/gen_tables.py from the base graphs of 3GPP TS 38.212,
 // Tables 5.3.2-2 and 5.3.2-3, as bundled with py3gpp 0.6.0. Do not edit: change
 // the generator and run it again. The layer order and the column orders come
-// from a search against the schedule model in rtl/gen/sched_model.py.
+// from a search against the schedule model in rtl/gen/sched_model.py, and the
+// stall counts of T_iter from every pipeline state of its model of the decoder
+// core. Schedule index 0 is single issue and 1 is dual issue.
 
 // Keep the table rows as written
 // verilog_format: off
@@ -391,6 +496,7 @@ package ym_bg_pkg;
   /* verilator lint_off UNUSEDPARAM */  // Every unit reads only the tables it needs
 
   localparam int unsigned NUM_GRAPHS = 2;
+  localparam int unsigned NUM_SCHEDULES = 2;
   localparam int unsigned NUM_SETS = {num_sets};
   localparam int unsigned NUM_LIFT = ym_pkg::NUM_LIFT_SIZES;
   localparam int unsigned MAX_ROWS = {max_rows};
@@ -398,6 +504,7 @@ package ym_bg_pkg;
   localparam int unsigned DEG_W = {deg_w};
   localparam int unsigned SLOT_W = {slot_w};
   localparam int unsigned EXP_W = {exp_w};
+  localparam int unsigned STALL_W = {stall_w};
 """
 
 SV_FUNCTIONS = """
@@ -458,7 +565,7 @@ endpackage
 
 def emit_sv(tables):
     text = SV_HEADER.format(num_sets=NUM_SETS, max_rows=MAX_ROWS, max_deg=MAX_DEG,
-                            deg_w=DEG_W, slot_w=SLOT_W, exp_w=EXP_W)
+                            deg_w=DEG_W, slot_w=SLOT_W, exp_w=EXP_W, stall_w=STALL_W)
     for name, width, dims, comment in SV_TABLES:
         text += "\n  // %s\n" % comment
         text += sv_array(name, width, dims, tables[name])
@@ -509,6 +616,12 @@ LAYER_ORDER = {layer_order}
 READ_ORDER = {read_order}
 WRITE_ORDER = {write_order}
 
+# Stall counts of the iteration bound T_iter, [schedule][graph][row], schedule 0 single
+# issue and 1 dual issue
+ITER_STALL_WRAP = {stall_wrap}
+ITER_STALL_NEAR = {stall_near}
+ITER_STALL_FAR = {stall_far}
+
 
 def layer_order(bg2, active_ext=None):
     """Rows in layer order, keeping only the active extension rows."""
@@ -523,8 +636,29 @@ def graphs():
     """Both graphs as dictionaries for the schedule model."""
     return [{{"bg2": g, "kernel_cols": KERNEL_COLS[g], "cols": ROW_COLS[g],
              "shifts": ROW_SHIFTS[g], "layer_order": LAYER_ORDER[g],
-             "read_order": READ_ORDER[g], "write_order": WRITE_ORDER[g]}}
+             "read_order": READ_ORDER[g], "write_order": WRITE_ORDER[g],
+             "iter_stall": [{{"wrap": ITER_STALL_WRAP[s][g], "near": ITER_STALL_NEAR[s][g],
+                             "far": ITER_STALL_FAR[s][g]}} for s in (0, 1)]}}
             for g in (0, 1)]
+
+
+def t_iter(bg2, dual, active_ext=None):
+    """Iteration bound of a block: circulants and stall counts of its active positions."""
+    order = LAYER_ORDER[bg2]
+    rows = layer_order(bg2, active_ext)
+    active = set(rows)
+    total = 0
+    for p, row in enumerate(order):
+        if row not in active:
+            continue
+        if p == 0:
+            stall = ITER_STALL_WRAP[dual][bg2][rows[-1]]
+        elif order[p - 1] in active:
+            stall = ITER_STALL_NEAR[dual][bg2][row]
+        else:
+            stall = ITER_STALL_FAR[dual][bg2][row]
+        total += len(ROW_COLS[bg2][row]) + stall
+    return total
 '''
 
 
@@ -537,7 +671,10 @@ def emit_py(graphs):
         row_shifts=fmt([g["shifts"] for g in graphs]),
         layer_order=fmt([g["layer_order"] for g in graphs]),
         read_order=fmt([g["read_order"] for g in graphs]),
-        write_order=fmt([g["write_order"] for g in graphs]))
+        write_order=fmt([g["write_order"] for g in graphs]),
+        stall_wrap=fmt([[g["iter_stall"][s]["wrap"] for g in graphs] for s in (0, 1)]),
+        stall_near=fmt([[g["iter_stall"][s]["near"] for g in graphs] for s in (0, 1)]),
+        stall_far=fmt([[g["iter_stall"][s]["far"] for g in graphs] for s in (0, 1)]))
 
 
 # ---------------------------------------------------------------------------
@@ -602,7 +739,7 @@ def check_orders(parsed, graphs):
     return failures
 
 
-def check_files(log):
+def check_files(log, cache=None):
     """Check the committed package and Python module. Returns a list of failures."""
     sys.path.insert(0, HERE)
     import importlib
@@ -615,13 +752,23 @@ def check_files(log):
     log("Compared every entry of BG1 and BG2 for 8 sets with py3gpp: %d mismatches"
         % len(failures))
     graphs = ym_tables.graphs()
+    cache = [] if cache is None else cache
     for g in graphs:
         g["name"] = GRAPH_NAMES[g["bg2"]]
         fresh = load_graph(g["bg2"])
         if fresh["cols"] != g["cols"] or fresh["shifts"] != g["shifts"]:
             failures.append("%s Python tables differ from py3gpp" % g["name"])
     failures += check_orders(parsed, graphs)
+    for g in graphs:
+        for dual in (0, 1):
+            for kind in iter_bound.KINDS:
+                name = "ITER_STALL_" + kind.upper()
+                if parsed[name][dual][g["bg2"]][:len(g["cols"])] != g["iter_stall"][dual][kind]:
+                    failures.append("%s %s differs between the package and Python"
+                                    % (g["name"], name))
     failures += check_schedule(graphs, log)
+    log("Iteration bound T_iter against every state of the core model")
+    failures += check_stall(graphs, log, cache)
     return failures
 
 
@@ -633,6 +780,8 @@ def main():
                         help="rewrite the files from the committed orders without searching")
     args = parser.parse_args()
     log = print
+    began = time.time()
+    cache = []
 
     if args.emit:
         import ym_tables
@@ -641,6 +790,7 @@ def main():
             fresh = load_graph(g["bg2"])
             core, ext = g["layer_order"][:CORE_ROWS], g["layer_order"][CORE_ROWS:]
             graphs.append(with_orders(fresh, core, ext))
+        add_stall(graphs, log, cache)
         with open(SV_PATH, "w") as f:
             f.write(emit_sv(table_values(graphs)))
         with open(PY_PATH, "w") as f:
@@ -653,15 +803,17 @@ def main():
             log("Searching the layer order of %s" % graph["name"])
             graphs.append(search_order(graph, log))
             log("  %s layer order %s" % (graph["name"], graphs[-1]["layer_order"]))
+        add_stall(graphs, log, cache)
         with open(SV_PATH, "w") as f:
             f.write(emit_sv(table_values(graphs)))
         with open(PY_PATH, "w") as f:
             f.write(emit_py(graphs))
         log("Wrote %s and %s" % (os.path.relpath(SV_PATH, ROOT), os.path.relpath(PY_PATH, ROOT)))
 
-    failures = check_files(log)
+    failures = check_files(log, cache)
     for failure in failures:
         log("FAIL " + failure)
+    log("Took %.0f s" % (time.time() - began))
     if failures:
         sys.exit(1)
     log("PASS gen_tables")

@@ -163,6 +163,214 @@ def report(graph, name, rows, target=None, p_values=P_RANGE, slots=LAYER_SLOTS, 
     return figures
 
 
+# ---------------------------------------------------------------------------
+# Decoder core as built
+#
+# The pipeline above is the idealized one that the layer order was searched with. The model
+# below follows the core cycle for cycle: a layer's write lane is taken in the cycle after
+# its last read at the earliest and writes from six cycles after that (a write latency of
+# seven), lanes are taken in the order the layers end their reads, any free layer slot can
+# be reused, and a new layer also waits while the termination unit's layer queue holds
+# seven entries. Under dual issue two extension rows that share no column issue as a pair,
+# the second one cycle behind the first.
+
+CORE_WRITE_START = 6
+CORE_QUEUE_LIMIT = 7
+CORE_SLOTS = {False: 3, True: 4}
+NEVER = 1 << 30
+
+
+class CoreRow:
+    """A row's reads, writes and columns, as the core issues it."""
+    __slots__ = ("graph", "row", "reads", "writes", "write_pos", "deg", "cols")
+
+    def __init__(self, graph, row):
+        cols = graph["cols"][row]
+        kernel = graph["kernel_cols"]
+        self.graph = graph["bg2"]
+        self.row = row
+        self.reads = [(cols[s], cols[s] < kernel) for s in graph["read_order"][row]]
+        self.writes = [cols[s] for s in graph["write_order"][row]]
+        self.write_pos = {c: i for i, c in enumerate(self.writes)}
+        self.deg = len(cols)
+        self.cols = frozenset(cols)
+
+
+class CoreLayer:
+    __slots__ = ("row", "first", "push", "pop", "read")
+
+    def __init__(self, row, first, push=None, pop=None):
+        self.row = row
+        self.first = first
+        self.push = push
+        self.pop = pop
+        self.read = row.write_pos if push is not None else {}
+
+    def last_write(self):
+        return NEVER if self.pop is None else self.pop + CORE_WRITE_START + len(self.row.writes) - 1
+
+    def write_at(self, column):
+        return NEVER if self.pop is None else self.pop + CORE_WRITE_START + self.row.write_pos[column]
+
+
+class CorePipeline:
+    """Issue, hazard, layer-slot and write-lane state of one decoder core."""
+
+    def __init__(self, dual):
+        self.dual = dual
+        self.slots = CORE_SLOTS[dual]
+        self.t = 0
+        self.layers = []
+        self.lane_busy = [0, 0]
+        self.retire = []
+        self.last_retire = -1
+
+    def _lanes(self):
+        # The oldest layer whose reads ended takes a lane that frees in this cycle
+        t = self.t
+        for layer in self.layers:
+            if layer.pop is None and layer.push is not None:
+                if layer.push >= t:
+                    return
+                for lane in (0, 1):
+                    if t >= self.lane_busy[lane]:
+                        layer.pop = t
+                        self.lane_busy[lane] = t + len(layer.row.writes)
+                        return
+                return
+
+    def _can_read(self, column):
+        for layer in reversed(self.layers):
+            if column in layer.read:
+                return layer.write_at(column) <= self.t
+        return True
+
+    def _room(self):
+        t = self.t
+        busy = 0
+        entries = sum(1 for r in self.retire if r >= t)
+        for layer in self.layers:
+            if layer.first < t:
+                entries += 1
+                if layer.last_write() >= t:
+                    busy += 1
+        return busy < self.slots and entries < CORE_QUEUE_LIMIT
+
+    def _tick(self):
+        # Retire the queue entries of finished layers in order, one per cycle
+        self.t += 1
+        t = self.t
+        while self.layers and self.layers[0].last_write() < t:
+            layer = self.layers.pop(0)
+            self.last_retire = max(layer.last_write() + 3, self.last_retire + 1)
+            self.retire.append(self.last_retire)
+        self.retire = [r for r in self.retire if r >= t]
+
+    def issue(self, group):
+        """Issue a group of one row or a pair; return (cycles, cycles before the first issue)."""
+        a = group[0]
+        b = group[1] if len(group) == 2 else None
+        length = a.deg if b is None else max(a.deg, b.deg + 1)
+        start = self.t
+        first = None
+        opened = [None, None]
+        k = 0
+        while k < length:
+            self._lanes()
+            parts = []
+            if k < a.deg:
+                parts.append((0, k))
+            if b is not None and 1 <= k <= b.deg:
+                parts.append((1, k - 1))
+            ready = all(not group[s].reads[j][1] or self._can_read(group[s].reads[j][0])
+                        for s, j in parts)
+            if ready and any(j == 0 for _, j in parts):
+                ready = self._room()
+            if ready:
+                for s, j in parts:
+                    if j == 0:
+                        opened[s] = CoreLayer(group[s], self.t)
+                        self.layers.append(opened[s])
+                    column, kernel = group[s].reads[j]
+                    if kernel:
+                        opened[s].read[column] = True
+                    if j == group[s].deg - 1:
+                        opened[s].push = self.t
+                if first is None:
+                    first = self.t - start
+                k += 1
+            self._tick()
+        return self.t - start, first
+
+    def idle(self, cycles):
+        """Issue nothing for some cycles, as while a side loads or a result waits."""
+        for _ in range(cycles):
+            self._lanes()
+            self._tick()
+
+    def key(self):
+        """The state that later issues depend on, relative to the present cycle."""
+        t = self.t
+        layers = tuple((layer.row.graph, layer.row.row, max(layer.push - t, -1),
+                        None if layer.pop is None else layer.pop - t) for layer in self.layers)
+        return (layers, tuple(max(b - t, 0) for b in self.lane_busy),
+                tuple(r - t for r in self.retire), max(self.last_retire - t, -1))
+
+    @classmethod
+    def restore(cls, key, dual, rows):
+        pipe = cls(dual)
+        layers, busy, retire, last = key
+        pipe.layers = [CoreLayer(rows[(g, r)], -1, push, pop) for g, r, push, pop in layers]
+        pipe.lane_busy = list(busy)
+        pipe.retire = list(retire)
+        pipe.last_retire = last
+        return pipe
+
+
+def core_rows(graphs):
+    """CoreRow of every row of both graphs, by (graph, row)."""
+    return {(g["bg2"], r): CoreRow(g, r) for g in graphs for r in range(len(g["cols"]))}
+
+
+def issue_groups(graph, rows, dual):
+    """Groups of one iteration as ym_sched forms them from the active rows in layer order.
+
+    Two consecutive extension rows that share no column pair under dual issue, greedily
+    along the order, and the shorter row goes first when the first has exactly one
+    circulant more.
+    """
+    cols = graph["cols"]
+    groups = []
+    i = 0
+    while i < len(rows):
+        a = rows[i]
+        if (dual and i + 1 < len(rows) and a >= 4 and rows[i + 1] >= 4
+                and not set(cols[a]) & set(cols[rows[i + 1]])):
+            b = rows[i + 1]
+            if len(cols[a]) == len(cols[b]) + 1:
+                a, b = b, a
+            groups.append((a, b))
+            i += 2
+        else:
+            groups.append((a,))
+            i += 1
+    return groups
+
+
+def core_iteration_cycles(graph, rows, dual, iterations=4, core=None):
+    """Cycles from the first issue of each iteration to the next, back to back."""
+    core = core or core_rows([graph])
+    pipe = CorePipeline(dual)
+    starts = []
+    for _ in range(iterations):
+        begin = pipe.t
+        for n, group in enumerate(issue_groups(graph, rows, dual)):
+            _, first = pipe.issue([core[(graph["bg2"], r)] for r in group])
+            if n == 0:
+                starts.append(begin + first)
+    return [b - a for a, b in zip(starts, starts[1:])]
+
+
 def main():
     sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
     import ym_tables

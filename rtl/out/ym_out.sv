@@ -12,6 +12,7 @@ module ym_out
   input  logic i_srst_quiesce,
   input  logic i_srst_clear,
   output logic o_axi_idle,
+  input  logic [TIME_W-1:0] i_time,
 
   // Transport blocks in descriptor order
   input  logic i_tb_out_valid,
@@ -167,6 +168,8 @@ module ym_out
   logic [4:0] col_r;
   logic status_valid_r;
   ym_cb_status_t status_r;
+  logic budget_en_r;
+  logic [TIME_W-1:0] deadline_r;
 
   logic rec_ready;
   logic crc_sel_ready;
@@ -175,6 +178,9 @@ module ym_out
   logic res_take;
   logic col_take;
   logic flush_take;
+  logic end_take;
+  logic [TIME_W-1:0] overrun;
+  logic late;
   logic [ZC_W-1:0] take_bits;
   logic [Z_MAX-1:0] lane_mask;
   logic [Z_MAX-1:0] col_bits;
@@ -188,6 +194,7 @@ module ym_out
   assign col_take = (state_r == OUT_COLUMNS) && dec_col_valid && pack_ready;
   assign dec_col_ready = col_take;
   assign flush_take = (state_r == OUT_FLUSH) && pack_ready;
+  assign end_take = col_take && dec_col_last;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || clr) begin
@@ -238,11 +245,15 @@ module ym_out
   end
   assign col_bits = dec_col_data & lane_mask;
 
-  // Per-block status
+  // Judge the end time against the deadline by the signed difference
+  assign overrun = i_time - deadline_r;
+  assign late = budget_en_r && !overrun[TIME_W-1] && (overrun != '0);
+
+  // Per-block status, taken with the result and released with its end time at the last column
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || clr) begin
       status_valid_r <= 1'b0;
-    end else if (res_take) begin
+    end else if (end_take) begin
       status_valid_r <= 1'b1;
     end else if (i_cb_status_ready) begin
       status_valid_r <= 1'b0;
@@ -255,6 +266,13 @@ module ym_out
       status_r.cb_last <= dec_res.ctx.cb_last;
       status_r.crc_ok <= dec_res.crc_ok;
       status_r.iters <= dec_res.iters;
+      status_r.budget_stop <= dec_res.budget_stop;
+      budget_en_r <= dec_res.ctx.budget_en;
+      deadline_r <= dec_res.ctx.deadline;
+    end
+    if (end_take) begin
+      status_r.end_time <= i_time;
+      status_r.late <= late;
     end
   end
 
@@ -380,6 +398,8 @@ module ym_out
   a_crc_sel :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || clr)
     beat_valid && beat_ready && !clr |-> crc_sel_valid);
+  a_status_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clr) end_take |-> !status_valid_r);
   a_status_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || clr)
     o_cb_status_valid && !i_cb_status_ready && !clr |=> o_cb_status_valid && $stable(

@@ -55,8 +55,11 @@ def sat(x, limit):
 
 
 def decode(bg2, zc, ch, active_rows, offset_ms, beta, max_iter, early_term, kprime, crc,
-           pre_iter=0, kernel_final=False):
-    """Layered min-sum as specified for the decoder; returns (iters, crc_ok, hd)."""
+           pre_iter=0, kernel_final=False, history=None):
+    """Layered min-sum as specified for the decoder; returns (iters, crc_ok, hd).
+
+    history, when given, collects (passed, crc_ok, hd) after every iteration.
+    """
     bm = _load_basegraph(ils_of(zc), 2 if bg2 else 1).astype(int)
     kcols = 14 if bg2 else 26
     kb = 10 if bg2 else 22
@@ -114,6 +117,8 @@ def decode(bg2, zc, ch, active_rows, offset_ms, beta, max_iter, early_term, kpri
                 fail = True
         hd = (app[:kb] < 0).astype(int)
         crc_ok = crc_remainder(hd.reshape(-1)[:kprime], crc) == 0
+        if history is not None:
+            history.append((not fail and crc_ok, crc_ok, hd.copy()))
         if early_term and not fail and crc_ok:
             return it, crc_ok, hd
     return len(schedule), crc_ok, hd
@@ -214,11 +219,21 @@ def encode_small(bg2, zc, info):
     return bits
 
 
-def write_case(f, rng, cfg, z_max):
+def write_hd(f, bg2, zc, hd):
+    kb = 10 if bg2 else 22
+    for c in range(kb):
+        word = 0
+        for lane in range(zc):
+            word |= int(hd[c][lane]) << lane
+        f.write("%x\n" % word)
+
+
+def write_case(f, rng, cfg, z_max, budget=False):
     bg2, zc = cfg["bg2"], cfg["zc"]
     ch, rows, kprime = make_block(rng, cfg)
+    history = []
     iters, crc_ok, hd = decode(bg2, zc, ch, rows, cfg["offset"], cfg["beta"], cfg["max_iter"],
-                               cfg["et"], kprime, cfg["crc"], cfg["pre"], cfg["kfinal"])
+                               cfg["et"], kprime, cfg["crc"], cfg["pre"], cfg["kfinal"], history)
     active_ext = 0
     for r in rows:
         active_ext |= 1 << (r - 4)
@@ -234,13 +249,15 @@ def write_case(f, rng, cfg, z_max):
             for lane in range(zc):
                 word |= (int(ch[c][lane]) & 63) << (6 * lane)
         f.write("%x\n" % word)
-    f.write("%d %d\n" % (iters, int(crc_ok)))
-    kb = 10 if bg2 else 22
-    for c in range(kb):
-        word = 0
-        for lane in range(zc):
-            word |= int(hd[c][lane]) << lane
-        f.write("%x\n" % word)
+    if budget:
+        # The result after every iteration, for a block that the budget may stop anywhere
+        f.write("%d\n" % len(history))
+        for passed, ok, bits in history:
+            f.write("%d %d\n" % (int(passed), int(ok)))
+            write_hd(f, bg2, zc, bits)
+    else:
+        f.write("%d %d\n" % (iters, int(crc_ok)))
+        write_hd(f, bg2, zc, hd)
     return iters, crc_ok
 
 
@@ -290,6 +307,23 @@ def case_list(z_max, long_run):
     return cases
 
 
+def budget_case_list(z_max):
+    """Blocks for the iteration budget: noisy enough that no iteration passes early."""
+    base = dict(offset=0, beta=1, et=0, filler=0, crc="24B", amp=8, sigma=7, pre=0, kfinal=0)
+    cases = []
+
+    def add(**kw):
+        c = dict(base)
+        c.update(kw)
+        if c["zc"] <= z_max:
+            cases.append(c)
+    add(bg2=0, zc=384, active=1, max_iter=6, sigma=9)
+    add(bg2=0, zc=384, active="all", max_iter=4, sigma=11)
+    add(bg2=0, zc=64, active=10, et=1, max_iter=6, pre=2, kfinal=1, sigma=14)
+    add(bg2=1, zc=208, active=8, offset=1, beta=2, max_iter=5, crc="16", filler=30, sigma=12)
+    return cases
+
+
 def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("out_dir")
@@ -307,6 +341,14 @@ def main():
             print("case %2d: bg%d zc %3d active %s et %d pre %d kernel final %d -> iterations %d "
                   "crc_ok %d" % (n, 2 if cfg["bg2"] else 1, cfg["zc"], cfg["active"], cfg["et"],
                                  cfg["pre"], cfg["kfinal"], iters, ok))
+    cases = budget_case_list(args.z_max)
+    with open(os.path.join(args.out_dir, "budget.txt"), "w") as f:
+        f.write("%d\n" % len(cases))
+        for n, cfg in enumerate(cases):
+            iters, ok = write_case(f, rng, cfg, args.z_max, budget=True)
+            print("budget case %d: bg%d zc %3d active %s et %d pre %d max %d -> iterations %d "
+                  "crc_ok %d" % (n, 2 if cfg["bg2"] else 1, cfg["zc"], cfg["active"], cfg["et"],
+                                 cfg["pre"], cfg["max_iter"], iters, ok))
 
 
 if __name__ == "__main__":

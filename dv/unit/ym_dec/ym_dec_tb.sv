@@ -5,10 +5,17 @@ module ym_dec_tb #(
   parameter string NAME = "ym_dec"
 );
   import ym_pkg::*;
+  import ym_bg_pkg::*;
 
   localparam int unsigned Z_MAX = 384;
   localparam int unsigned MAX_BLOCKS = 64;
   localparam int unsigned NUM_CB_COLS = CB_COLS;
+  localparam int unsigned MAX_BUDGET = 8;
+  localparam int unsigned MAX_HISTORY = 10;
+  // Largest age of the TIME value behind a budget decision, from the specification
+  localparam int unsigned BUDGET_AGE = 8;
+  // Largest ratio of T_iter to a measured iteration
+  localparam real BOUND_RATIO = 1.1;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -43,6 +50,10 @@ module ym_dec_tb #(
   logic iter_done;
   logic issue;
   logic stall;
+  logic [TIME_W-1:0] time_now;
+  logic [RESV_W-1:0] reserve;
+  logic [SLOT_IDX_W-1:0] budget_slot;
+  logic [15:0] iter_cycles;
 
   ym_dec #(
     .Z_MAX(Z_MAX),
@@ -73,6 +84,10 @@ module ym_dec_tb #(
     .o_dec_col_data(dec_col_data),
     .o_dec_col_index(dec_col_index),
     .o_dec_col_last(dec_col_last),
+    .i_time(time_now),
+    .i_reserve(reserve),
+    .o_budget_slot(budget_slot),
+    .o_iter_cycles(iter_cycles),
     .o_busy(busy),
     .o_iter_done(iter_done),
     .o_issue(issue),
@@ -88,57 +103,108 @@ module ym_dec_tb #(
   int exp_iters [MAX_BLOCKS];
   int exp_crc [MAX_BLOCKS];
   logic [Z_MAX-1:0] exp_hd [MAX_BLOCKS][BG1_INFO_COLS];
+  bit exp_stop [MAX_BLOCKS];
+  bit exp_any [MAX_BLOCKS];
+
+  // Budget blocks with their result after every iteration
+  int num_budget;
+  ym_cb_ctx_t bctx_mem [MAX_BUDGET];
+  logic [EXT_ROWS-1:0] bactive_mem [MAX_BUDGET];
+  logic bkfinal_mem [MAX_BUDGET];
+  logic [Z_MAX*CH_W-1:0] bch_mem [MAX_BUDGET][NUM_CB_COLS];
+  int bhist_len [MAX_BUDGET];
+  bit bhist_pass [MAX_BUDGET][MAX_HISTORY];
+  bit bhist_crc [MAX_BUDGET][MAX_HISTORY];
+  logic [Z_MAX-1:0] bhist_hd [MAX_BUDGET][MAX_HISTORY][BG1_INFO_COLS];
+
+  // Read a block header and its channel columns
+  task automatic read_block(input int fd, input string path, input int b, output ym_cb_ctx_t ctx,
+                            output logic [EXT_ROWS-1:0] active_ext, output logic kfinal,
+                            ref logic [Z_MAX*CH_W-1:0] ch[NUM_CB_COLS]);
+    int code;
+    int bg2, zc, ils, kprime, num_cb, tb_crc24, et, offset, beta, max_iter, pre_iter, kernel_final;
+    logic [63:0] active;
+    code = $fscanf(
+        fd,
+        "%d %d %d %d %d %d %d %d %d %d %d %d %h",
+        bg2,
+        zc,
+        ils,
+        kprime,
+        num_cb,
+        tb_crc24,
+        et,
+        offset,
+        beta,
+        max_iter,
+        pre_iter,
+        kernel_final,
+        active
+    );
+    if (code != 13) $fatal(1, "bad header of block %0d in %s", b, path);
+    ctx = '0;
+    ctx.bg2 = 1'(bg2);
+    ctx.zc = ZC_W'(zc);
+    ctx.ils = ILS_W'(ils);
+    ctx.kprime = KP_W'(kprime);
+    ctx.num_cb = CB_IDX_W'(num_cb);
+    ctx.tb_crc24 = 1'(tb_crc24);
+    ctx.early_term = 1'(et);
+    ctx.offset_ms = 1'(offset);
+    ctx.ms_offset = 4'(beta);
+    ctx.max_iter = MAX_ITER_W'(max_iter);
+    ctx.pre_iter = 2'(pre_iter);
+    active_ext = EXT_ROWS'(active);
+    kfinal = 1'(kernel_final);
+    for (int c = 0; c < int'(NUM_CB_COLS); c++) begin
+      code = $fscanf(fd, "%h", ch[c]);
+      if (code != 1) $fatal(1, "bad column %0d of block %0d in %s", c, b, path);
+    end
+  endtask
+
+  task automatic load_budget(input string path);
+    int fd;
+    int code;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    code = $fscanf(fd, "%d", num_budget);
+    if (code != 1 || num_budget > int'(MAX_BUDGET)) $fatal(1, "bad block count in %s", path);
+    for (int b = 0; b < num_budget; b++) begin
+      read_block(fd, path, b, bctx_mem[b], bactive_mem[b], bkfinal_mem[b], bch_mem[b]);
+      code = $fscanf(fd, "%d", bhist_len[b]);
+      if (code != 1 || bhist_len[b] > int'(MAX_HISTORY)) $fatal(1, "bad history of block %0d", b);
+      for (int n = 0; n < bhist_len[b]; n++) begin
+        int passed, crc;
+        code = $fscanf(fd, "%d %d", passed, crc);
+        if (code != 2) $fatal(1, "bad verdict %0d of budget block %0d", n, b);
+        bhist_pass[b][n] = 1'(passed);
+        bhist_crc[b][n] = 1'(crc);
+        for (int c = 0; c < (bctx_mem[b].bg2 ? int'(BG2_INFO_COLS) : int'(BG1_INFO_COLS)); c++) begin
+          code = $fscanf(fd, "%h", bhist_hd[b][n][c]);
+          if (code != 1) $fatal(1, "bad hard decisions of budget block %0d", b);
+        end
+      end
+    end
+    $fclose(fd);
+    $display("loaded %0d budget blocks from %s", num_budget, path);
+  endtask
 
   task automatic load_vectors(input string path);
     int fd;
     int code;
-    int bg2, zc, ils, kprime, num_cb, tb_crc24, et, offset, beta, max_iter, pre_iter, kfinal;
-    logic [63:0] active;
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
     code = $fscanf(fd, "%d", num_blocks);
-    if (code != 1 || num_blocks > int'(MAX_BLOCKS)) $fatal(1, "bad block count in %s", path);
+    if (code != 1 || num_blocks + int'(MAX_BUDGET) > int'(MAX_BLOCKS))
+      $fatal(1, "bad block count in %s", path);
     for (int b = 0; b < num_blocks; b++) begin
-      code = $fscanf(
-          fd,
-          "%d %d %d %d %d %d %d %d %d %d %d %d %h",
-          bg2,
-          zc,
-          ils,
-          kprime,
-          num_cb,
-          tb_crc24,
-          et,
-          offset,
-          beta,
-          max_iter,
-          pre_iter,
-          kfinal,
-          active
-      );
-      if (code != 13) $fatal(1, "bad header of block %0d", b);
-      ctx_mem[b] = '0;
-      ctx_mem[b].bg2 = 1'(bg2);
-      ctx_mem[b].zc = ZC_W'(zc);
-      ctx_mem[b].ils = ILS_W'(ils);
-      ctx_mem[b].kprime = KP_W'(kprime);
-      ctx_mem[b].num_cb = CB_IDX_W'(num_cb);
+      read_block(fd, path, b, ctx_mem[b], active_mem[b], kfinal_mem[b], ch_mem[b]);
       ctx_mem[b].cb_idx = CB_IDX_W'(b);
-      ctx_mem[b].tb_crc24 = 1'(tb_crc24);
-      ctx_mem[b].early_term = 1'(et);
-      ctx_mem[b].offset_ms = 1'(offset);
-      ctx_mem[b].ms_offset = 4'(beta);
-      ctx_mem[b].max_iter = MAX_ITER_W'(max_iter);
-      ctx_mem[b].pre_iter = 2'(pre_iter);
-      active_mem[b] = EXT_ROWS'(active);
-      kfinal_mem[b] = 1'(kfinal);
-      for (int c = 0; c < int'(NUM_CB_COLS); c++) begin
-        code = $fscanf(fd, "%h", ch_mem[b][c]);
-        if (code != 1) $fatal(1, "bad column %0d of block %0d", c, b);
-      end
+      exp_stop[b] = 1'b0;
+      exp_any[b] = 1'b0;
       code = $fscanf(fd, "%d %d", exp_iters[b], exp_crc[b]);
       if (code != 2) $fatal(1, "bad result of block %0d", b);
-      for (int c = 0; c < (bg2 ? int'(BG2_INFO_COLS) : int'(BG1_INFO_COLS)); c++) begin
+      for (int c = 0; c < (ctx_mem[b].bg2 ? int'(BG2_INFO_COLS) : int'(BG1_INFO_COLS)); c++) begin
         code = $fscanf(fd, "%h", exp_hd[b][c]);
         if (code != 1) $fatal(1, "bad hard decisions of block %0d", b);
       end
@@ -175,6 +241,20 @@ module ym_dec_tb #(
   bit in_result = 1'b0;
   int cols_seen = 0;
 
+  // Iteration starts and budget decisions of each block, seen at the scheduler's ports
+  longint start_cycle [MAX_BLOCKS][$];
+  logic [TIME_W-1:0] start_time [MAX_BLOCKS][$];
+  bit stopped [MAX_BLOCKS];
+  longint stop_cycle [MAX_BLOCKS];
+  logic [TIME_W-1:0] stop_time [MAX_BLOCKS];
+  int budget_src [MAX_BLOCKS];
+  bit decision_open = 1'b0;
+  longint decision_cycle = 0;
+  int decision_block = 0;
+  longint max_start_gap = 0;
+  longint max_tail = 0;
+  int budget_stops = 0;
+
   initial begin
     dec_blk_valid = 1'b0;
     dec_blk = '0;
@@ -183,6 +263,8 @@ module ym_dec_tb #(
     ch_rd0_data = '0;
     ch_rd1_data = '0;
     side_complete = 2'b11;
+    time_now = 32'hFFFF_0000;
+    reserve = '0;
   end
 
   // Channel-buffer model, block driver and result checker in one process, so that a
@@ -268,9 +350,29 @@ module ym_dec_tb #(
             $error("result of block %0d where block %0d was due", dec_res.ctx.cb_idx, b);
             errors++;
           end
+          // A block whose deadline falls between its bounds is checked at the count it reports
+          if (exp_any[b]) begin
+            int k;
+            int n;
+            k = budget_src[b];
+            n = int'(dec_res.iters);
+            if (n < 1 || n > bhist_len[k]) begin
+              $error("block %0d: %0d iterations outside the %0d it can run", b, n, bhist_len[k]);
+              errors++;
+            end else begin
+              exp_iters[b] = n;
+              exp_crc[b] = bhist_crc[k][n-1];
+              exp_hd[b] = bhist_hd[k][n-1];
+              exp_stop[b] = (n < bhist_len[k]) && !bhist_pass[k][n-1];
+            end
+          end
           if (int'(dec_res.iters) != exp_iters[b] || int'(dec_res.crc_ok) != exp_crc[b]) begin
             $error("block %0d: iterations %0d crc_ok %0d, expected %0d %0d", b, dec_res.iters,
                    dec_res.crc_ok, exp_iters[b], exp_crc[b]);
+            errors++;
+          end
+          if (dec_res.budget_stop != exp_stop[b]) begin
+            $error("block %0d: budget-stop bit %0d, expected %0d", b, dec_res.budget_stop, exp_stop[b]);
             errors++;
           end
         end
@@ -300,6 +402,7 @@ module ym_dec_tb #(
               $error("block %0d: %0d columns", b, cols_seen);
               errors++;
             end
+            if (stopped[b] && cycle - stop_cycle[b] > max_tail) max_tail = cycle - stop_cycle[b];
             $display("block %0d: bg%0d zc %0d pre %0d iterations %0d checked at cycle %0d", b,
                      ctx_mem[b].bg2 ? 2 : 1, ctx_mem[b].zc,
                      kfinal_mem[b] && ctx_mem[b].early_term ? ctx_mem[b].pre_iter : 2'd0, exp_iters[b],
@@ -342,6 +445,37 @@ module ym_dec_tb #(
     dec_res_ready <= ($urandom_range(99) >= backpressure);
     dec_col_ready <= ($urandom_range(99) >= backpressure);
 
+    // Iteration starts and decisions at the scheduler
+    if (in_reset) begin
+      decision_open = 1'b0;
+    end else begin
+      if (u_dut.iss_fire && u_dut.iss_iter_first && u_dut.iss_first &&
+          (!DUAL_ISSUE || u_dut.iss_act[0])) begin
+        int b;
+        b = int'(u_dut.blk_ctx[u_dut.iss_tag].cb_idx);
+        start_cycle[b].push_back(cycle);
+        start_time[b].push_back(time_now);
+        if (decision_open && decision_block == b) begin
+          if (cycle - decision_cycle > max_start_gap) max_start_gap = cycle - decision_cycle;
+          decision_open = 1'b0;
+        end
+      end
+      if (u_dut.u_sched.gen_layer_end && u_dut.u_sched.gen_last_r) begin
+        int b;
+        b = int'(u_dut.u_sched.ctx_r[u_dut.u_sched.gen_tag_r].cb_idx);
+        decision_open = !u_dut.u_sched.gen_blk_end;
+        decision_cycle = cycle;
+        decision_block = b;
+        if (u_dut.u_sched.budget_stop) begin
+          stopped[b] = 1'b1;
+          stop_cycle[b] = cycle;
+          stop_time[b] = time_now;
+          budget_stops++;
+        end
+      end
+    end
+    time_now <= time_now + 1'b1;
+
     if (issue) issued++;
     if (issue && u_dut.iss_fire1) paired++;
     if (stall) stalled++;
@@ -350,8 +484,133 @@ module ym_dec_tb #(
 
   // Sequence helpers
   task automatic send(input int b);
-    if (b >= num_blocks) $fatal(1, "block %0d is not in the vectors", b);
+    if (b >= num_blocks + int'(MAX_BUDGET)) $fatal(1, "block %0d is not in the vectors", b);
+    start_cycle[b].delete();
+    start_time[b].delete();
+    stopped[b] = 1'b0;
     send_q.push_back(b);
+  endtask
+
+  // Iteration bound of a block from the package tables of the build's schedule
+  function automatic int t_iter(input ym_cb_ctx_t ctx, input logic [EXT_ROWS-1:0] active_ext);
+    int sum;
+    int last;
+    int schedule;
+    bit active [MAX_ROWS];
+    sum = 0;
+    last = 0;
+    schedule = DUAL_ISSUE ? 1 : 0;
+    for (int p = 0; p < int'(NUM_ROWS[ctx.bg2]); p++) begin
+      int row;
+      row = int'(LAYER_ROW[ctx.bg2][p]);
+      active[p] = (row < int'(CORE_ROWS)) || active_ext[row-int'(CORE_ROWS)];
+      if (active[p]) last = p;
+    end
+    for (int p = 0; p < int'(NUM_ROWS[ctx.bg2]); p++) begin
+      int row;
+      row = int'(LAYER_ROW[ctx.bg2][p]);
+      if (!active[p]) continue;
+      sum += int'(ROW_DEG[ctx.bg2][row]);
+      if (p == 0) sum += int'(ITER_STALL_WRAP[schedule][ctx.bg2][LAYER_ROW[ctx.bg2][last]]);
+      else if (active[p-1]) sum += int'(ITER_STALL_NEAR[schedule][ctx.bg2][row]);
+      else sum += int'(ITER_STALL_FAR[schedule][ctx.bg2][row]);
+    end
+    return sum;
+  endfunction
+
+  // Deadline slack of a decision taken with TIME t
+  function automatic int slack(input int b, input logic [TIME_W-1:0] t);
+    logic [TIME_W-1:0] value;
+    value = ctx_mem[b].deadline -
+        (t + TIME_W'(t_iter(ctx_mem[b], active_mem[b])) + TIME_W'(T_TAIL) + TIME_W'(reserve));
+    return $signed(value);
+  endfunction
+
+  function automatic int pre_run(input int b);
+    return (ctx_mem[b].early_term && kfinal_mem[b]) ? int'(ctx_mem[b].pre_iter) : 0;
+  endfunction
+
+  // Compare the longest full iteration of a block with its bound T_iter
+  task automatic check_bound(input int b, input string name);
+    int bound;
+    longint longest;
+    bound = t_iter(ctx_mem[b], active_mem[b]);
+    longest = 0;
+    for (int i = pre_run(b) + 1; i < start_cycle[b].size(); i++) begin
+      if (start_cycle[b][i] - start_cycle[b][i-1] > longest)
+        longest = start_cycle[b][i] - start_cycle[b][i-1];
+    end
+    $display("PERF %s: T_iter %0d cycles, longest full iteration %0d cycles, ratio %0.3f (limit %0.2f)",
+             name, bound, longest, real'(bound) / real'(longest), BOUND_RATIO);
+    if (longest == 0 || longint'(bound) < longest || real'(bound) > BOUND_RATIO * real'(longest)) begin
+      $error("%s: T_iter %0d outside 1.0 to %0.2f times the measured %0d cycles", name, bound, BOUND_RATIO,
+             longest);
+      errors++;
+    end
+  endtask
+
+  // Offer budget block k under a fresh index. full_iters is the expected number of full
+  // iterations, or -1 when any count between min_iter and max_iter may result.
+  int budget_runs = 0;
+
+  task automatic send_budget(input int k, input bit budget_en, input int min_iter, input int deadline,
+                             input int full_iters, output int b);
+    int n;
+    if (budget_runs >= int'(MAX_BUDGET)) $fatal(1, "too many budget runs");
+    b = num_blocks + budget_runs;
+    budget_runs++;
+    ctx_mem[b] = bctx_mem[k];
+    ctx_mem[b].cb_idx = CB_IDX_W'(b);
+    ctx_mem[b].budget_en = budget_en;
+    ctx_mem[b].min_iter = MAX_ITER_W'(min_iter);
+    ctx_mem[b].slot = SLOT_IDX_W'(k + 5);
+    ctx_mem[b].deadline = time_now + TIME_W'(deadline);
+    active_mem[b] = bactive_mem[k];
+    kfinal_mem[b] = bkfinal_mem[k];
+    ch_mem[b] = bch_mem[k];
+    budget_src[b] = k;
+    exp_any[b] = (full_iters < 0);
+    exp_stop[b] = 1'b0;
+    if (full_iters >= 0) begin
+      n = pre_run(b) + full_iters;
+      exp_iters[b] = n;
+      exp_crc[b] = bhist_crc[k][n-1];
+      exp_hd[b] = bhist_hd[k][n-1];
+      exp_stop[b] = (n < bhist_len[k]) && !bhist_pass[k][n-1];
+    end
+    send(b);
+  endtask
+
+  // Check a budget block against the rule: every full iteration after min_iter started while
+  // it fitted, a stop came only when it did not, and never before min_iter
+  task automatic check_budget(input int b, input string name);
+    int pre;
+    int started;
+    int bound;
+    pre = pre_run(b);
+    started = start_cycle[b].size();
+    // The block is the last one the scheduler took, so its bound is under the current tag
+    bound = int'(u_dut.u_sched.t_iter_r[u_dut.u_sched.gen_tag_r]);
+    if (bound != t_iter(ctx_mem[b], active_mem[b])) begin
+      $error("%s: T_iter %0d, expected %0d", name, bound, t_iter(ctx_mem[b], active_mem[b]));
+      errors++;
+    end
+    if (ctx_mem[b].budget_en && started < pre + int'(ctx_mem[b].min_iter)) begin
+      $error("%s: %0d iterations, fewer than %0d pre-iterations and min_iter %0d", name, started, pre,
+             ctx_mem[b].min_iter);
+      errors++;
+    end
+    for (int it = pre + int'(ctx_mem[b].min_iter) + 1; it <= started; it++) begin
+      if (ctx_mem[b].budget_en && slack(b, start_time[b][it-1] - TIME_W'(BUDGET_AGE)) < 0) begin
+        $error("%s: iteration %0d started after the budget ran out", name, it);
+        errors++;
+      end
+    end
+    if (stopped[b] && (!ctx_mem[b].budget_en || slack(b, stop_time[b]) >= 0)) begin
+      $error("%s: stopped while the next iteration fitted", name);
+      errors++;
+    end
+    $display("%s: %0d iterations, %0s", name, started, stopped[b] ? "stopped by the budget" : "not stopped");
   endtask
 
   task automatic wait_idle(input longint limit);
@@ -403,6 +662,12 @@ module ym_dec_tb #(
     if (!$value$plusargs("max_cycles=%d", limit)) limit = 400000;
     load_vectors(path);
     if (num_blocks < 11) $fatal(1, "the reset phases need the 11 standard blocks");
+    if (!$value$plusargs("budget=%s", path)) begin
+      if (!$value$plusargs("vec_dir=%s", path)) path = "build/unit/ym_dec";
+      path = {path, "/budget.txt"};
+    end
+    load_budget(path);
+    if (num_budget < 4) $fatal(1, "the budget phase needs 4 budget blocks");
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
 
@@ -426,6 +691,8 @@ module ym_dec_tb #(
              release_cycle[1] - release_cycle[0]);
     $display("PERF every BG1 row active: %0.1f cycles per iteration (2 iterations, limit %0.1f)",
              real'(release_cycle[2] - release_cycle[1]) / 2.0, 1.1 * 316 + 8);
+    check_bound(1, "bound, core rows and row 4");
+    check_bound(2, "bound, every BG1 row active");
 
     // Every block again in a random order, so that each meets other neighbours
     $display("phase: random order");
@@ -513,6 +780,62 @@ module ym_dec_tb #(
       $error("blocks after the hard reset were lost");
       errors++;
     end
+
+    // Iteration budget, with the output unit idle so that the tail after a stop shows
+    $display("phase: iteration budget");
+    backpressure = 0;
+    begin
+      int b;
+      int last_length;
+      // A distant deadline runs to max_iter, and the bound holds in the high-rate case
+      send_budget(0, 1'b1, 2, 32'h4000_0000, 6, b);
+      wait_idle(limit);
+      check_budget(b, "budget far, core rows and row 4");
+      check_bound(b, "bound, budget block with core rows and row 4");
+      last_length = int'(start_cycle[b][$] - start_cycle[b][$-1]);
+      if (int'(iter_cycles) != last_length) begin
+        $error("ITER_CYCLES %0d, last iteration %0d cycles", iter_cycles, last_length);
+        errors++;
+      end
+      // A passed deadline stops after exactly min_iter full iterations
+      send_budget(0, 1'b1, 2, -1000, 2, b);
+      wait_idle(limit);
+      check_budget(b, "budget past, core rows and row 4");
+      // Without budget_en the same deadline changes nothing, and the bound holds with every row
+      send_budget(1, 1'b0, 1, -1000, 4, b);
+      wait_idle(limit);
+      check_budget(b, "budget off, every row");
+      check_bound(b, "bound, budget block with every BG1 row");
+      send_budget(1, 1'b1, 1, -1000, 1, b);
+      wait_idle(limit);
+      check_budget(b, "budget past, every row");
+      // Pre-iterations are never cut
+      send_budget(2, 1'b1, 1, -1, 1, b);
+      wait_idle(limit);
+      check_budget(b, "budget past, pre-iterations");
+      // min_iter equal to max_iter never stops
+      send_budget(3, 1'b1, 5, -1000, 5, b);
+      wait_idle(limit);
+      check_budget(b, "budget past, min_iter equal to max_iter");
+      // A deadline between the bounds, with a reserve
+      reserve = RESV_W'(900);
+      send_budget(0, 1'b1, 1, 3 * t_iter(bctx_mem[0], bactive_mem[0]) + int'(T_TAIL) + 900 + 40, -1, b);
+      wait_idle(limit);
+      check_budget(b, "budget between, core rows and row 4");
+      send_budget(3, 1'b1, 2, 4 * t_iter(bctx_mem[3], bactive_mem[3]) + int'(T_TAIL) + 900 - 20, -1, b);
+      wait_idle(limit);
+      check_budget(b, "budget between, BG2");
+      reserve = '0;
+    end
+    $display("PERF budget: %0d stops, tail from a stop to the last column %0d cycles (T_TAIL %0d)",
+             budget_stops, max_tail, T_TAIL);
+    $display("PERF budget: decision to the first issue of the next iteration at most %0d cycles",
+             max_start_gap);
+    if (budget_stops < 5 || max_tail + 2 > longint'(T_TAIL)) begin
+      $error("budget: %0d stops, tail %0d cycles", budget_stops, max_tail);
+      errors++;
+    end
+    backpressure = 20;
 
     repeat (20) @(posedge clk);
     if (busy) begin

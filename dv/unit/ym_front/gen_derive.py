@@ -58,6 +58,8 @@ def derive(d, z_max, compand_ok):
         return None
     if d["lbrm"] and d["tbs_lbrm"] == 0:
         return None
+    if d["budget_en"] and not 1 <= d["min_iter"] <= d["max_iter"]:
+        return None
     bg2 = bool(d["bg2"])
     b = tbs + (24 if tbs > 3824 else 16)
     kcb = 3840 if bg2 else 8448
@@ -123,13 +125,17 @@ def make_descriptor(rng, compand_ok, z_max=384):
     c = 1 if b <= kcb else -(-b // (kcb - 24))
     e_per_block = rng.choice([rng.randint(1, 200), rng.randint(200, 30000)])
     gp = max(c, c * e_per_block // (qm * nl) + rng.randint(0, c - 1))
+    max_iter = rng.randint(1, 63)
+    budget_en = rng.randint(0, 1)
+    # Without the budget min_iter is ignored, so any value stays legal
+    min_iter = rng.randint(1, max_iter) if budget_en else rng.randint(0, 63)
     return {
         "tag": rng.randint(0, 0xFFFF), "bg2": int(bg2), "ndi": rng.randint(0, 1),
         "harq_flush": rng.randint(0, 1), "harq_en": rng.randint(0, 1),
         "compand": rng.randint(0, 1) if compand_ok else 0,
         "early_term": rng.randint(0, 1), "offset_ms": rng.randint(0, 1),
         "lbrm": int(rng.random() < 0.3), "qm": qm, "nl": nl, "rv": rng.randint(0, 3),
-        "pre_iter": rng.randint(0, 2), "max_iter": rng.randint(1, 63),
+        "pre_iter": rng.randint(0, 2), "max_iter": max_iter,
         "ms_offset": rng.randint(0, 15), "llr_scale": rng.randint(0, 255), "tbs": tbs,
         "g": gp * qm * nl,
         "tbs_lbrm": rng.choice([rng.randint(1, 4000), rng.randint(1, 1 << 20),
@@ -137,7 +143,25 @@ def make_descriptor(rng, compand_ok, z_max=384):
         "out_addr": rng.randint(0, (1 << 58) - 1) * 64,
         "harq_addr": rng.randint(0, (1 << 58) - 1) * 64,
         "cookie": rng.randint(0, (1 << 64) - 1),
+        "budget_en": budget_en, "slot": rng.randint(0, 15), "min_iter": min_iter,
+        "deadline": rng.randint(0, 0xFFFFFFFF), "slot_blocks_after": rng.randint(0, 4095),
+        "reserved": rng.getrandbits(16 * 8),
     }
+
+
+def widest_descriptor(rng, compand_ok):
+    """A legal BG1 job of 152 code blocks with the budget on."""
+    kcb = 8448
+    while True:
+        q = rng.randint(151 * (kcb - 24) // 152 + 1, kcb - 24)
+        tbs = 152 * q - 24
+        if tbs % 8 == 0:
+            break
+    d = make_descriptor(rng, compand_ok)
+    d.update({"bg2": 0, "tbs": tbs, "qm": 2, "nl": 1, "g": 2 * 152 * 100, "lbrm": 0,
+              "budget_en": 1, "max_iter": 8, "min_iter": 2})
+    assert derive(d, 384, compand_ok)["num_cb"] == MAX_CB
+    return d
 
 
 def lift_sizes():
@@ -177,7 +201,7 @@ def sweep_descriptors(rng, compand_ok):
 
 
 def make_illegal(rng, d, z_max):
-    kind = rng.randint(0, 16)
+    kind = rng.randint(0, 17)
     if kind == 0:
         d["qm"] = rng.choice([0, 3, 5, 7, 9, 10, 15])
     elif kind == 1:
@@ -223,6 +247,12 @@ def make_illegal(rng, d, z_max):
         d["tbs"] = 8 * rng.randint(10000, 100000)
     elif kind == 15:
         d["compand"] = 1
+    elif kind == 17:
+        d["budget_en"] = 1
+        if d["max_iter"] < 63 and rng.random() < 0.5:
+            d["min_iter"] = rng.randint(d["max_iter"] + 1, 63)
+        else:
+            d["min_iter"] = 0
     else:
         d["tbs"] = 8 * rng.randint(3000, 200000) if z_max < 384 else 0
     d["tbs"] &= (1 << 24) - 1
@@ -246,6 +276,13 @@ def pack_descriptor(d):
     data[24:32] = d["out_addr"].to_bytes(8, "little")
     data[32:40] = d["harq_addr"].to_bytes(8, "little")
     data[40:48] = d["cookie"].to_bytes(8, "little")
+    # Reserved bits of bytes 48 to 63 carry noise, which the block must ignore
+    data[48:64] = d["reserved"].to_bytes(16, "little")
+    data[20:24] = d["deadline"].to_bytes(4, "little")
+    data[48] = (data[48] & 0x0E) | d["budget_en"] | d["slot"] << 4
+    data[49] = (data[49] & 0xC0) | d["min_iter"]
+    data[50] = d["slot_blocks_after"] & 0xFF
+    data[51] = (data[51] & 0xF0) | d["slot_blocks_after"] >> 8
     return int.from_bytes(data, "little")
 
 
@@ -274,9 +311,13 @@ def main():
     rng = random.Random(args.seed)
     os.makedirs(args.out, exist_ok=True)
     sweep = sweep_descriptors(rng, bool(args.compand))
+    if args.zmax >= 384:
+        sweep.append((widest_descriptor(rng, bool(args.compand)), 384))
     assert len(sweep) <= args.count
     covered = {0: set(), 1: set()}
     legal = 0
+    budgeted = 0
+    budget_illegal = 0
     with open(os.path.join(args.out, "desc.hex"), "w") as desc_file, \
          open(os.path.join(args.out, "expect.hex"), "w") as expect_file:
         for index in range(args.count):
@@ -287,6 +328,9 @@ def main():
                 if rng.random() < 0.3:
                     d = make_illegal(rng, d, args.zmax)
             r = derive(d, args.zmax, bool(args.compand))
+            budget_bad = d["budget_en"] and not 1 <= d["min_iter"] <= d["max_iter"]
+            budget_illegal += int(budget_bad)
+            budgeted += int(r is not None and d["budget_en"] == 1)
             if index < len(sweep):
                 assert (r is None) == (zc > args.zmax), (d, zc)
                 assert r is None or r["zc"] == zc, (r, zc)
@@ -298,6 +342,7 @@ def main():
             if (index + 1) % 200 == 0:
                 print(f"gen_derive: {index + 1} descriptors")
     print(f"gen_derive: {args.count} descriptors, {legal} legal, {args.count - legal} illegal")
+    print(f"gen_derive: {budgeted} legal with the budget, {budget_illegal} with an illegal min_iter")
     print(f"gen_derive: lifting sizes covered, {len(covered[0])} for BG1, {len(covered[1])} for BG2")
     return 0
 

@@ -64,6 +64,11 @@ module ym_front_tb;
   logic [DEC_CORES-1:0] perf_core_block;
   logic [DEC_CORES-1:0] perf_iter;
   logic srst_quiesce, srst_clear, axi_idle, irq;
+  logic time_load;
+  logic [TIME_W-1:0] time_value;
+  logic [TIME_W-1:0] time_count;
+  logic [RESV_UNIT_W-1:0] reserve_unit;
+  logic [15:0] iter_cycles[DEC_CORES];
 
   ym_front #(
     .Z_MAX(Z_MAX),
@@ -145,6 +150,11 @@ module ym_front_tb;
     .i_perf_block(perf_block),
     .i_perf_core_block(perf_core_block),
     .i_perf_iter(perf_iter),
+    .o_time_load(time_load),
+    .o_time_value(time_value),
+    .i_time(time_count),
+    .o_reserve_unit(reserve_unit),
+    .i_iter_cycles(iter_cycles),
     .o_srst_quiesce(srst_quiesce),
     .o_srst_clear(srst_clear),
     .i_axi_idle(axi_idle),
@@ -174,6 +184,9 @@ module ym_front_tb;
   logic out_err_vec [NUM_DESC];
   logic tb_crc_vec [NUM_DESC];
   logic [7:0] cb_status_vec [NUM_DESC][MAX_CB];
+  logic stop_vec [NUM_DESC][MAX_CB];
+  logic late_vec [NUM_DESC][MAX_CB];
+  logic [TIME_W-1:0] end_vec [NUM_DESC][MAX_CB];
 
   int errors = 0;
   bit done = 1'b0;
@@ -206,6 +219,11 @@ module ym_front_tb;
     j.out_addr = d[255:192];
     j.harq_addr = d[319:256];
     j.cookie = d[383:320];
+    j.deadline = d[191:160];
+    j.budget_en = d[384];
+    j.slot = d[391:388];
+    j.min_iter = d[397:392];
+    j.slot_blocks_after = d[411:400];
     return j;
   endfunction
 
@@ -453,7 +471,10 @@ module ym_front_tb;
               || cb.tb_crc24 != e.tb_crc24 || cb.early_term != desc_vec[v][21]
               || cb.offset_ms != desc_vec[v][22] || cb.ms_offset != desc_vec[v][51:48]
               || cb.pre_iter != desc_vec[v][37:36] || cb.max_iter != desc_vec[v][45:40]
-              || cb.harq_en != desc_vec[v][19] || cb.compand != desc_vec[v][20]) begin
+              || cb.harq_en != desc_vec[v][19] || cb.compand != desc_vec[v][20]
+              || cb.budget_en != desc_vec[v][384] || cb.slot != desc_vec[v][391:388]
+              || cb.min_iter != desc_vec[v][397:392] || cb.deadline != desc_vec[v][191:160]
+              || cb.blocks_after != BLK_AFTER_W'(e.num_cb - 1 - cb_r + desc_vec[v][411:400])) begin
             fail($sformatf("cb_rrec: vector %0d block %0d", v, cb_r));
           end
           status_q.push_back('{cb_k, cb_r, cycle + $urandom_range(300)});
@@ -497,6 +518,9 @@ module ym_front_tb;
         status.cb_idx <= 8'(status_q[0].r);
         status.cb_last <= (status_q[0].r == expect_vec[v].num_cb - 1);
         {status.crc_ok, status.iters} <= cb_status_vec[v][status_q[0].r];
+        status.budget_stop <= stop_vec[v][status_q[0].r];
+        status.late <= late_vec[v][status_q[0].r];
+        status.end_time <= end_vec[v][status_q[0].r];
         void'(status_q.pop_front());
       end
     end
@@ -552,6 +576,31 @@ module ym_front_tb;
     end
   end
   assign tag_drop = tag_drop_r || tag_drop_force || (tag_drop_on_write && u_dut.u_regs.do_write);
+
+  // Count statuses with the budget-stop bit
+  int stop_count = 0;
+  always @(posedge clk) begin
+    if (rst_n && status_valid && status_ready && status.budget_stop) stop_count++;
+  end
+
+  // Model the time counter, loaded by TIME writes
+  int time_loads = 0;
+  logic [TIME_W-1:0] load_value;
+  logic [TIME_W-1:0] load_base;
+  always @(posedge clk) begin
+    if (!rst_n) time_count <= '0;
+    else if (time_load) time_count <= time_value;
+    else time_count <= time_count + 1'b1;
+    if (rst_n && time_load) begin
+      time_loads++;
+      load_value = time_value;
+      load_base = time_count;
+    end
+  end
+
+  initial begin
+    for (int c = 0; c < int'(DEC_CORES); c++) iter_cycles[c] = '0;
+  end
 
   // AXI4-Lite master
   task automatic axil_write(input logic [AXIL_ADDR_W-1:0] addr, input logic [31:0] data,
@@ -643,13 +692,127 @@ module ym_front_tb;
     axil_write(REG_IRQ_ENABLE, 32'h0);
   endtask
 
+  // Check that a TIME read lies between the counter values around it
+  task automatic check_time_read(input string what);
+    logic [31:0] data;
+    logic [31:0] start;
+    start = time_count;
+    axil_read(REG_TIME, data);
+    if (data - start > time_count - start)
+      fail($sformatf("%s: TIME reads %08h outside %08h to %08h", what, data, start, time_count));
+  endtask
+
+  // Load TIME with a strobed write and compare with the merge of the counter
+  int time_writes = 0;
+
+  task automatic time_write(input logic [31:0] data, input logic [3:0] strb);
+    logic [31:0] merged;
+    axil_write(REG_TIME, data, strb);
+    time_writes++;
+    if (time_loads != time_writes) begin
+      fail($sformatf("%0d TIME loads after %0d writes", time_loads, time_writes));
+      return;
+    end
+    merged = load_base;
+    for (int b = 0; b < 4; b++) if (strb[b]) merged[8*b+:8] = data[8*b+:8];
+    if (load_value != merged)
+      fail($sformatf("TIME write %08h strobes %b over %08h loaded %08h", data, strb, load_base, load_value));
+    check_time_read("TIME after a write");
+  endtask
+
+  // Check the registers of the iteration budget
+  task automatic budget_register_test();
+    logic [31:0] data;
+    $display("ym_front_tb: budget registers");
+
+    // TIME follows the counter and a write loads the merged value
+    check_time_read("TIME after reset");
+    time_write(32'h1234_5678, 4'hF);
+    time_write(32'hAABB_CCDD, 4'b1000);
+    time_write(32'h0000_00EE, 4'b0001);
+    time_write(32'h5555_5555, 4'b0000);
+    time_write(32'hFFFF_FFF0, 4'hF);
+    repeat (40) @(posedge clk);
+    check_time_read("TIME across its wrap");
+    axil_write(REG_DESC_BASE_HI, 32'h0);
+    if (time_loads != time_writes) fail("a write of another register loaded TIME");
+
+    // BUDGET_RESERVE keeps 16 bits and merges strobed bytes
+    axil_write(REG_BUDGET_RESERVE, 32'hFFFF_FFFF);
+    expect_reg(REG_BUDGET_RESERVE, 32'h0000_FFFF, "BUDGET_RESERVE width");
+    if (reserve_unit != 16'hFFFF) fail("o_reserve_unit after a write");
+    axil_write(REG_BUDGET_RESERVE, 32'hAABB_CCDD, 4'b0010);
+    expect_reg(REG_BUDGET_RESERVE, 32'h0000_CCFF, "BUDGET_RESERVE strobes");
+    axil_write(REG_BUDGET_RESERVE, 32'h1234_565A, 4'b1101);
+    expect_reg(REG_BUDGET_RESERVE, 32'h0000_CC5A, "BUDGET_RESERVE upper bytes");
+    if (reserve_unit != 16'hCC5A) fail("o_reserve_unit after a strobed write");
+
+    // ITER_CYCLES follow their inputs and ignore writes
+    for (int c = 0; c < int'(DEC_CORES); c++) iter_cycles[c] = 16'(16'hA000 + 16'h0111 * c);
+    axil_write(REG_ITER_CYCLES, 32'h5);
+    axil_write(REG_ITER_CYCLES + 12'h4, 32'h5);
+    expect_reg(REG_ITER_CYCLES, 32'h0000_A000, "ITER_CYCLES0");
+    expect_reg(REG_ITER_CYCLES + 12'h4, (DEC_CORES > 1) ? 32'h0000_A111 : 32'h0, "ITER_CYCLES1");
+    for (int c = 0; c < int'(DEC_CORES); c++) iter_cycles[c] = 16'(16'h0FFF - c);
+    expect_reg(REG_ITER_CYCLES, 32'h0000_0FFF, "ITER_CYCLES0 follows its input");
+
+    // Count one event, clear, then clear in the cycle of an event
+    force u_dut.budget_stop_event = 1'b1;
+    force u_dut.deadline_event = 1'b1;
+    @(posedge clk);
+    release u_dut.budget_stop_event;
+    release u_dut.deadline_event;
+    @(posedge clk);
+    expect_reg(REG_PERF_BUDGET_STOPS, 32'h1, "PERF_BUDGET_STOPS event");
+    expect_reg(REG_ERR_DEADLINE, 32'h1, "ERR_DEADLINE event");
+    expect_reg(REG_IRQ_STATUS, 32'h1 << IRQ_DEADLINE, "deadline cause");
+    if (irq) fail("deadline interrupt while disabled");
+    axil_write(REG_IRQ_ENABLE, 32'h1 << IRQ_DEADLINE);
+    @(posedge clk);
+    if (!irq) fail("deadline interrupt not raised");
+    axil_write(REG_PERF_BUDGET_STOPS, 32'h0, 4'h0);
+    expect_reg(REG_PERF_BUDGET_STOPS, 32'h0, "PERF_BUDGET_STOPS cleared by a write without strobes");
+    axil_write(REG_ERR_DEADLINE, 32'hFFFF_FFFF);
+    expect_reg(REG_ERR_DEADLINE, 32'h0, "ERR_DEADLINE cleared by a write");
+    force u_dut.budget_stop_event = u_dut.u_regs.do_write;
+    axil_write(REG_PERF_BUDGET_STOPS, 32'h0);
+    release u_dut.budget_stop_event;
+    force u_dut.deadline_event = u_dut.u_regs.do_write;
+    axil_write(REG_ERR_DEADLINE, 32'h0);
+    release u_dut.deadline_event;
+    expect_reg(REG_PERF_BUDGET_STOPS, 32'h1, "PERF_BUDGET_STOPS event in the clearing cycle");
+    expect_reg(REG_ERR_DEADLINE, 32'h1, "ERR_DEADLINE event in the clearing cycle");
+
+    // Let the deadline cause win over its clear, then clear it
+    force u_dut.deadline_event = u_dut.u_regs.do_write;
+    axil_write(REG_IRQ_STATUS, 32'h1 << IRQ_DEADLINE);
+    release u_dut.deadline_event;
+    expect_reg(REG_IRQ_STATUS, 32'h1 << IRQ_DEADLINE, "deadline set wins over clear");
+    expect_reg(REG_ERR_DEADLINE, 32'h2, "ERR_DEADLINE after the set-wins write");
+    axil_write(REG_IRQ_STATUS, 32'h1 << IRQ_DEADLINE, 4'b1110);
+    expect_reg(REG_IRQ_STATUS, 32'h1 << IRQ_DEADLINE, "deadline clear needs the strobe of byte 0");
+    axil_write(REG_IRQ_STATUS, 32'h1 << IRQ_DEADLINE);
+    expect_reg(REG_IRQ_STATUS, 32'h0, "deadline write-1-to-clear");
+    @(posedge clk);
+    if (irq) fail("deadline interrupt not cleared");
+    axil_write(REG_IRQ_ENABLE, 32'h0);
+    axil_write(REG_PERF_BUDGET_STOPS, 32'h0);
+    axil_write(REG_ERR_DEADLINE, 32'h0);
+    data = 0;
+  endtask
+
   // Register map, access types and interrupt rules
   task automatic register_test();
     logic [31:0] data;
     bit aw_done;
     bit w_done;
-    logic [AXIL_ADDR_W-1:0] zero_regs [22];
+    logic [AXIL_ADDR_W-1:0] zero_regs [27];
     zero_regs = '{
+        REG_BUDGET_RESERVE,
+        REG_PERF_BUDGET_STOPS,
+        REG_ERR_DEADLINE,
+        REG_ITER_CYCLES,
+        REG_ITER_CYCLES + 12'h4,
         REG_DESC_BASE_LO,
         REG_DESC_BASE_HI,
         REG_DESC_PROD,
@@ -675,7 +838,7 @@ module ym_front_tb;
     };
     $display("ym_front_tb: register test");
     expect_reg(REG_ID, ID_VALUE, "reset");
-    expect_reg(REG_VERSION, VERSION_VALUE, "reset");
+    expect_reg(REG_VERSION, 32'h0001_0002, "reset");
     expect_reg(REG_BUILD, 32'(Z_MAX) | (32'(HARQ_COMPAND) << 17) | (32'd1 << 16) | (32'(DEC_CORES) << 20),
                "reset");
     expect_reg(REG_CONTROL, 0, "reset");
@@ -748,6 +911,8 @@ module ym_front_tb;
     axil_write(REG_IRQ_ENABLE, 32'h0);
     tag_drop_count = 0;
 
+    budget_register_test();
+
     // Soft reset while idle: writes held off, reads served, bit clears itself.
     // Keep the other units busy long enough for the reads below.
     min_drain = 150;
@@ -780,6 +945,10 @@ module ym_front_tb;
     expect_reg(REG_CONTROL, 32'h0, "soft reset bit clears itself");
     expect_reg(REG_IRQ_ENABLE, 32'h3, "write held over the soft reset");
     axil_write(REG_IRQ_ENABLE, 32'h0);
+    expect_reg(REG_BUDGET_RESERVE, 32'h0000_CC5A, "soft reset keeps BUDGET_RESERVE");
+    if (time_loads != time_writes) fail("soft reset loaded TIME");
+    check_time_read("TIME keeps counting through a soft reset");
+    axil_write(REG_BUDGET_RESERVE, 32'h0);
     if (errors == 0) $display("ym_front_tb: register test done");
     data = 0;
   endtask
@@ -790,9 +959,12 @@ module ym_front_tb;
     expect_t e;
     int sum;
     bit all_ok;
+    bit miss;
     w = '0;
     e = expect_vec[v];
     if (beat == 0) begin
+      miss = 1'b0;
+      for (int r = 0; r < e.num_cb; r++) miss |= late_vec[v][r];
       sum = 0;
       all_ok = 1'b1;
       for (int r = 0; r < e.num_cb; r++) begin
@@ -807,8 +979,10 @@ module ym_front_tb;
         w[16 + CST_OUT_ERR] = out_err_vec[v];
         w[16 + CST_TB_CRC_OK] = tb_crc_vec[v];
         w[16 + CST_ALL_CB_OK] = all_ok;
+        w[16 + CST_DEADLINE_MISS] = miss;
         w[31:24] = e.num_cb;
         w[47:32] = 16'(sum);
+        w[8*CMPL_END_TIME_BYTE+:TIME_W] = end_vec[v][e.num_cb-1];
       end
       w[127:64] = desc_vec[v][383:320];
     end else begin
@@ -817,6 +991,9 @@ module ym_front_tb;
         r = (beat - 1) * 64 + b;
         if (!e.desc_err && r < e.num_cb) w[8*b+:8] = cb_status_vec[v][r];
       end
+      if (beat == CMPL_BEATS - 1 && !e.desc_err) begin
+        for (int r = 0; r < e.num_cb; r++) w[8*(CMPL_STOP_BYTE-64*beat)+r] = stop_vec[v][r];
+      end
     end
     return w;
   endfunction
@@ -824,6 +1001,8 @@ module ym_front_tb;
   // Software: fill the descriptor ring and consume completions
   int sw_prod = 0;
   int exp_desc_err = 0, exp_len_err = 0, exp_harq_err = 0, exp_out_err = 0;
+  int exp_deadline = 0;
+  int widest_checked = 0;
 
   task automatic consume_completions();
     logic [31:0] prod;
@@ -853,6 +1032,10 @@ module ym_front_tb;
       end
       if (expect_vec[v].desc_err) exp_desc_err++;
       else begin
+        logic [511:0] first;
+        first = expect_beat(v, 0);
+        exp_deadline += first[16+CST_DEADLINE_MISS];
+        if (expect_vec[v].num_cb == MAX_CB) widest_checked++;
         exp_len_err += len_err_vec[v];
         exp_harq_err += harq_err_vec[v];
         exp_out_err += out_err_vec[v];
@@ -1035,7 +1218,13 @@ module ym_front_tb;
       harq_err_vec[v] = ($urandom_range(9) == 0);
       out_err_vec[v] = ($urandom_range(9) == 0);
       tb_crc_vec[v] = ($urandom_range(3) != 0);
-      for (int r = 0; r < MAX_CB; r++) cb_status_vec[v][r] = 8'($urandom);
+      for (int r = 0; r < MAX_CB; r++) begin
+        cb_status_vec[v][r] = 8'($urandom);
+        stop_vec[v][r] = ($urandom_range(3) == 0);
+        late_vec[v][r] = desc_vec[v][384] && ($urandom_range(7) == 0);
+        end_vec[v][r] = $urandom;
+      end
+      if (expect_vec[v].num_cb == MAX_CB) stop_vec[v][MAX_CB-1] = 1'b1;
     end
 
     apply_reset();
@@ -1062,6 +1251,15 @@ module ym_front_tb;
     expect_reg(REG_PERF_ITERS, iter_count, "PERF_ITERS");
     expect_reg(REG_PERF_CORE_BLOCKS, core_block_count[0], "PERF_CORE_BLOCKS 0");
     expect_reg(REG_PERF_CORE_BLOCKS + 12'h4, core_block_count[1], "PERF_CORE_BLOCKS 1");
+    expect_reg(REG_PERF_BUDGET_STOPS, stop_count, "PERF_BUDGET_STOPS");
+    expect_reg(REG_ERR_DEADLINE, exp_deadline, "ERR_DEADLINE");
+    axil_read(REG_IRQ_STATUS, data);
+    if (data[IRQ_DEADLINE] != (exp_deadline > 0)) fail("deadline cause after the jobs");
+    axil_write(REG_IRQ_STATUS, 32'h1 << IRQ_DEADLINE);
+    if (stop_count == 0 || exp_deadline == 0) fail("no budget stop or no deadline miss reported");
+    if (Z_MAX >= 384 && widest_checked == 0) fail("no completion of 152 code blocks checked");
+    $display("ym_front_tb: %0d budget stops, %0d completions with deadline_miss, %0d of 152 blocks",
+             stop_count, exp_deadline, widest_checked);
     if (DEC_CORES > 1 && both_iter_cycles == 0) fail("no cycle with an iteration end on both cores");
     axil_write(REG_PERF_CORE_BLOCKS, 32'h5);
     expect_reg(REG_PERF_CORE_BLOCKS, 0, "PERF_CORE_BLOCKS 0 cleared by a write");

@@ -48,6 +48,7 @@ module ym_out_tb;
   logic done_valid;
   logic done_ready;
   ym_tb_done_t done;
+  logic [TIME_W-1:0] time_now;
 
   logic out_awvalid;
   logic out_awready;
@@ -103,6 +104,7 @@ module ym_out_tb;
     .i_srst_quiesce(srst_quiesce),
     .i_srst_clear(srst_clear),
     .o_axi_idle(axi_idle),
+    .i_time(time_now),
     .i_tb_out_valid(tb_valid),
     .o_tb_out_ready(tb_ready),
     .i_tb_out(tb_ctx),
@@ -237,8 +239,41 @@ module ym_out_tb;
     int unsigned blk;
     int unsigned core;
     longint ready_at;
+    bit budget_en;
+    bit budget_stop;
+    logic [TIME_W-1:0] deadline;
     job_t job;
   } blk_t;
+
+  // Count time from near the wrap, or hold a set value
+  bit time_hold = 1'b0;
+
+  always @(posedge clk) begin
+    if (!time_hold) time_now <= time_now + 1'b1;
+  end
+
+  initial time_now = 32'hFFFF_E000;
+
+  // Offsets of the deadline from the end time in the held-time phase
+  bit edge_deadlines = 1'b0;
+  int unsigned edge_pick = 0;
+  logic [TIME_W-1:0] edge_diffs [8] = '{
+      32'h0000_0000,
+      32'h0000_0001,
+      32'hFFFF_FFFF,
+      32'h7FFF_FFFF,
+      32'h8000_0000,
+      32'h8000_0001,
+      32'h0000_0100,
+      32'hFFFF_FF00
+  };
+
+  logic [TIME_W-1:0] held_times [3] = '{32'hFFFF_FFFE, 32'h0000_0001, 32'h8000_0000};
+
+  // Late when budget_en and the signed difference is above 0
+  function automatic bit late_rule(bit budget_en, logic [TIME_W-1:0] end_time, logic [TIME_W-1:0] deadline);
+    return budget_en && ($signed(end_time - deadline) > 0);
+  endfunction
 
   job_t job_q [$];
   blk_t dec_q [$];
@@ -393,6 +428,9 @@ module ym_out_tb;
       rr.ctx.cb_last = (b.blk == j.num_cb - 1);
       rr.crc_ok = (b.blk % 2 == 0);
       rr.iters = ITER_CNT_W'(b.blk + 1);
+      rr.budget_stop = b.budget_stop;
+      rr.ctx.budget_en = b.budget_en;
+      rr.ctx.deadline = b.deadline;
       res_q <= rr;
       res_valid_q <= 1'b1;
       note_offer(b.seq);
@@ -473,7 +511,21 @@ module ym_out_tb;
     int unsigned tag;
     int unsigned blk;
     int unsigned core;
+    bit budget_en;
+    bit budget_stop;
+    logic [TIME_W-1:0] deadline;
   } order_t;
+
+  // Expected budget fields of each block status, in output order
+  typedef struct {
+    bit budget_stop;
+    bit late;
+    logic [TIME_W-1:0] end_time;
+    logic [TIME_W-1:0] deadline;
+    bit budget_en;
+  } end_t;
+
+  end_t end_q [$];
 
   order_t order_ref [$];
   order_t push_order;
@@ -510,6 +562,13 @@ module ym_out_tb;
           end
         end
         if (col_valid[c] && col_ready[c] && col_last[c] && is_head) begin
+          end_t e;
+          e.budget_stop = order_ref[0].budget_stop;
+          e.budget_en = order_ref[0].budget_en;
+          e.deadline = order_ref[0].deadline;
+          e.end_time = time_now;
+          e.late = late_rule(e.budget_en, e.end_time, e.deadline);
+          end_q.push_back(e);
           void'(order_ref.pop_front());
           held[c]--;
           left_blocks++;
@@ -539,6 +598,14 @@ module ym_out_tb;
           b.seq = next_seq;
           next_seq++;
           b.core = pick;
+          b.budget_en = edge_deadlines || ($urandom_range(0, 3) != 0);
+          b.budget_stop = ($urandom_range(0, 3) == 0);
+          if (edge_deadlines) begin
+            b.deadline = time_now - edge_diffs[edge_pick%8];
+            edge_pick++;
+          end else begin
+            b.deadline = time_now + TIME_W'($urandom_range(0, 4000)) - TIME_W'(1500);
+          end
           start = cycle;
           foreach (core_q[pick][k]) if (core_q[pick][k].ready_at > start) start = core_q[pick][k].ready_at;
           b.ready_at = start + $urandom_range(dec_lat_min[pick], dec_lat_max[pick]);
@@ -547,6 +614,9 @@ module ym_out_tb;
           push_order.tag = b.job.tag;
           push_order.blk = b.blk;
           push_order.core = pick;
+          push_order.budget_en = b.budget_en;
+          push_order.budget_stop = b.budget_stop;
+          push_order.deadline = b.deadline;
           order_core <= CORE_W'(pick);
           order_push <= 1'b1;
           turn = (turn + 1) % DEC_CORES;
@@ -565,6 +635,7 @@ module ym_out_tb;
       held[c] = 0;
     end
     order_ref.delete();
+    end_q.delete();
     offered.delete();
     next_offer = next_seq;
   endtask
@@ -611,6 +682,42 @@ module ym_out_tb;
   int unsigned done_count = 0;
   int unsigned status_count = 0;
   int unsigned status_blk = 0;
+  int unsigned late_count = 0;
+  int unsigned ontime_count = 0;
+  int unsigned unbudgeted_past = 0;
+  int unsigned wrap_late = 0;
+  int unsigned wrap_ontime = 0;
+  int unsigned stop_count = 0;
+
+  // End time and deadline on opposite sides of the counter wrap
+  function automatic bit straddles(logic [TIME_W-1:0] a, logic [TIME_W-1:0] b);
+    return (a[TIME_W-1:TIME_W-4] == 4'hF && b[TIME_W-1:TIME_W-4] == 4'h0)
+        || (a[TIME_W-1:TIME_W-4] == 4'h0 && b[TIME_W-1:TIME_W-4] == 4'hF);
+  endfunction
+
+  // Check the budget fields of a status against its last column
+  function automatic void check_end(ym_cb_status_t st);
+    end_t e;
+    if (end_q.size() == 0) begin
+      $error("cb_status before the last column of its block");
+      errors++;
+      return;
+    end
+    e = end_q.pop_front();
+    if (st.end_time != e.end_time || st.late != e.late || st.budget_stop != e.budget_stop) begin
+      $error("cb_status end %08h late %0d stop %0d, expected end %08h late %0d stop %0d (deadline %08h)",
+             st.end_time, st.late, st.budget_stop, e.end_time, e.late, e.budget_stop, e.deadline);
+      errors++;
+    end
+    if (e.budget_en && e.late) late_count++;
+    if (e.budget_en && !e.late) ontime_count++;
+    if (!e.budget_en && late_rule(1'b1, e.end_time, e.deadline)) unbudgeted_past++;
+    if (e.budget_en && straddles(e.end_time, e.deadline)) begin
+      if (e.late) wrap_late++;
+      else wrap_ontime++;
+    end
+    if (e.budget_stop) stop_count++;
+  endfunction
 
   always @(posedge clk) begin
     status_ready <= ($urandom_range(0, 99) < 80);
@@ -629,6 +736,7 @@ module ym_out_tb;
           $error("cb_status of tag %0d block %0d wrong", j.tag, status_blk);
           errors++;
         end
+        check_end(status);
         status_count++;
         if (status_blk == j.num_cb - 1) begin
           status_blk = 0;
@@ -846,6 +954,7 @@ module ym_out_tb;
       job_q.delete();
       done_q.delete();
       status_q.delete();
+      end_q.delete();
       status_blk = 0;
       drop_blocks();
       @(posedge clk);
@@ -881,12 +990,35 @@ module ym_out_tb;
       drop_blocks();
       done_q.delete();
       status_q.delete();
+      end_q.delete();
       status_blk = 0;
       rst_n <= 1'b1;
       abort = 1'b0;
       j = make_job(8 * 200, 1, 1616, 88, 1'b0, place(1600));
       submit(j);
       wait_all();
+    end
+
+    $display("%s: held time, deadlines at the edges of the signed difference", NAME);
+    begin
+      foreach (held_times[h]) begin
+        time_hold = 1'b1;
+        time_now <= held_times[h];
+        @(posedge clk);
+        edge_deadlines = 1'b1;
+        edge_pick = 0;
+        for (int i = 0; i < 3; i++) begin
+          job_t j;
+          j = make_job(8 * 40, 1, 336, 16, 1'b0, place(320));
+          submit(j);
+          j = make_job(3 * 8400 - 24, 3, 8424, 384, 1'b0, place(3 * 8400));
+          submit(j);
+        end
+        wait_all();
+        edge_deadlines = 1'b0;
+      end
+      time_hold = 1'b0;
+      time_now <= 32'hFFFF_F000;
     end
 
     $display("%s: random jobs", NAME);
@@ -916,6 +1048,15 @@ module ym_out_tb;
              NAME, left_blocks, early_offers, head_waits, full_cycles);
     if (DEC_CORES > 1 && (early_offers == 0 || head_waits == 0 || full_cycles == 0 || full_holds == 0)) begin
       $error("out-of-order finishes, waiting cores or a full order queue were not reached");
+      errors++;
+    end
+    $display(
+        "%s: %0d late and %0d timely budgeted blocks, %0d across the wrap late and %0d timely, %0d budget stops",
+        NAME, late_count, ontime_count, wrap_late, wrap_ontime, stop_count);
+    if (late_count == 0 || ontime_count == 0 || wrap_late == 0 || wrap_ontime == 0 || unbudgeted_past == 0
+        || stop_count == 0) begin
+      $error(
+          "late and timely blocks, both across the wrap, an unbudgeted past deadline or a budget stop missing");
       errors++;
     end
     if (DEC_CORES == 1 && full_cycles != 0) begin

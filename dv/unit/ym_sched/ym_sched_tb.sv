@@ -9,6 +9,8 @@ module ym_sched_tb;
   localparam int unsigned WATCHDOG = 200000;
   // Cycles from the generator to the issue register
   localparam int unsigned ISSUE_LATENCY = 5;
+  // Largest age of the TIME value behind a budget decision, from the specification
+  localparam int unsigned BUDGET_AGE = 8;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -49,6 +51,12 @@ module ym_sched_tb;
   logic dec_release;
   logic dec_release_side;
   logic busy;
+  logic [TIME_W-1:0] time_now;
+  logic [RESV_W-1:0] reserve;
+  logic [SLOT_IDX_W-1:0] budget_slot;
+  logic [1:0] stop;
+  logic [ITER_CNT_W-1:0] stop_iter [2];
+  logic [15:0] iter_cycles;
 
   /* verilator lint_off PINCONNECTEMPTY */  // The second issue slot is unused in this build
   ym_sched #(
@@ -101,6 +109,12 @@ module ym_sched_tb;
     .i_side_complete(side_complete),
     .o_dec_release(dec_release),
     .o_dec_release_side(dec_release_side),
+    .i_time(time_now),
+    .i_reserve(reserve),
+    .o_budget_slot(budget_slot),
+    .o_stop(stop),
+    .o_stop_iter(stop_iter),
+    .o_iter_cycles(iter_cycles),
     .o_busy(busy)
   );
   /* verilator lint_on PINCONNECTEMPTY */
@@ -115,6 +129,7 @@ module ym_sched_tb;
     bit last;
     bit iter_last;
     bit complete;
+    logic [TIME_W-1:0] time_at;
   } fire_t;
 
   // One layer of the expected order
@@ -144,6 +159,7 @@ module ym_sched_tb;
       f.last = iss_last;
       f.iter_last = iss_iter_last;
       f.complete = side_complete[blk_side[iss_tag]];
+      f.time_at = time_now;
       fires.push_back(f);
       if (iss_row >= ROW_W'(CORE_ROWS) && !side_complete[blk_side[iss_tag]]) begin
         $error("extension row %0d issued at cycle %0d while its side loads", iss_row, cycle);
@@ -156,6 +172,7 @@ module ym_sched_tb;
       release_complete.push_back(side_complete[dec_release_side]);
     end
     iss_stall <= stall_random && ($urandom_range(99) < 30);
+    time_now <= time_now + 1'b1;
   end
 
   function automatic void check(input bit cond, input string msg);
@@ -207,6 +224,38 @@ module ym_sched_tb;
     sum = 0;
     for (int r = 0; r < int'(CORE_ROWS); r++) sum += int'(ROW_DEG[bg2][r]);
     return sum;
+  endfunction
+
+  // Iteration bound of a block from the package tables of single issue
+  function automatic int t_iter(input ym_dec_blk_t b);
+    int sum;
+    int last;
+    bit active [MAX_ROWS];
+    sum = 0;
+    last = 0;
+    for (int p = 0; p < int'(NUM_ROWS[b.ctx.bg2]); p++) begin
+      int row;
+      row = int'(LAYER_ROW[b.ctx.bg2][p]);
+      active[p] = (row < int'(CORE_ROWS)) || b.active_ext[row-int'(CORE_ROWS)];
+      if (active[p]) last = p;
+    end
+    for (int p = 0; p < int'(NUM_ROWS[b.ctx.bg2]); p++) begin
+      int row;
+      row = int'(LAYER_ROW[b.ctx.bg2][p]);
+      if (!active[p]) continue;
+      sum += int'(ROW_DEG[b.ctx.bg2][row]);
+      if (p == 0) sum += int'(ITER_STALL_WRAP[0][b.ctx.bg2][LAYER_ROW[b.ctx.bg2][last]]);
+      else if (active[p-1]) sum += int'(ITER_STALL_NEAR[0][b.ctx.bg2][row]);
+      else sum += int'(ITER_STALL_FAR[0][b.ctx.bg2][row]);
+    end
+    return sum;
+  endfunction
+
+  // Deadline slack of a decision taken with TIME t
+  function automatic int slack(input ym_dec_blk_t b, input logic [TIME_W-1:0] t);
+    logic [TIME_W-1:0] value;
+    value = b.ctx.deadline - (t + TIME_W'(t_iter(b)) + TIME_W'(T_TAIL) + TIME_W'(reserve));
+    return $signed(value);
   endfunction
 
   // Compare the issued layers of a block with the expected order. With a pass the block may
@@ -310,7 +359,8 @@ module ym_sched_tb;
     check(fires.size() > 0 && release_cycle[0] >= fires[$].cycle + 2, $sformatf(
           "%s: side released before the last read", name));
     check(!busy, $sformatf("%s: scheduler still busy", name));
-    check_layers(name, b, flush_iter > 0);
+    // A block with the budget may stop early, so run_budget checks its layers
+    if (!b.ctx.budget_en) check_layers(name, b, flush_iter > 0);
     side_complete[b.side] <= 1'b1;
     @(posedge clk);
   endtask
@@ -333,6 +383,67 @@ module ym_sched_tb;
     return fires.size();
   endfunction
 
+  // Pre-iterations that a block runs
+  function automatic int pre_run(input ym_dec_blk_t b);
+    return (b.ctx.early_term && b.kernel_final) ? int'(b.ctx.pre_iter) : 0;
+  endfunction
+
+  // Run a block with the budget and check that it ran exactly full_iters full iterations,
+  // that every iteration it started was allowed and that a stop was due
+  task automatic run_budget(input string name, input ym_dec_blk_t b, input int full_iters);
+    ym_dec_blk_t expect_b;
+    int pre;
+    int last;
+    longint start_cycle [$];
+    logic [TIME_W-1:0] start_time [$];
+    longint span;
+    pre = pre_run(b);
+    run_block(name, b, 0, 0, 0);
+    last = (fires.size() > 0) ? fires[$].iter : 0;
+    if (full_iters >= 0) begin
+      check(last == pre + full_iters, $sformatf(
+            "%s: %0d iterations, expected %0d pre-iterations and %0d full", name, last, pre, full_iters));
+      expect_b = b;
+      expect_b.ctx.max_iter = MAX_ITER_W'(last - pre);
+      check_layers(name, expect_b, 1'b0);
+    end
+    check(last >= pre + int'(b.ctx.min_iter) || !b.ctx.budget_en, $sformatf(
+          "%s: stopped after %0d iterations, before min_iter", name, last));
+    check(budget_slot == b.ctx.slot, $sformatf("%s: budget slot %0d", name, budget_slot));
+    check(int'(u_dut.t_iter_r[fires[$].tag]) == t_iter(b), $sformatf(
+          "%s: T_iter %0d, expected %0d", name, u_dut.t_iter_r[fires[$].tag], t_iter(b)));
+
+    // The tag's stop flag names the stopped iteration
+    if (last < pre + int'(b.ctx.max_iter)) begin
+      check(stop[fires[$].tag] && int'(stop_iter[fires[$].tag]) == last, $sformatf(
+            "%s: stop flag %0d for iteration %0d", name, stop[fires[$].tag], stop_iter[fires[$].tag]));
+      check(slack(b, fires[$].time_at + 1'b1) < 0, $sformatf("%s: stopped while the iteration fit", name));
+    end else begin
+      check(!stop[fires[$].tag], $sformatf("%s: stop flag of a block that ran to max_iter", name));
+    end
+
+    // Every full iteration after min_iter started with a slack within AGE cycles of its start
+    foreach (fires[i]) begin
+      if (fires[i].first && (i == 0 || fires[i].iter != fires[i-1].iter)) begin
+        start_cycle.push_back(fires[i].cycle);
+        start_time.push_back(fires[i].time_at);
+      end
+    end
+    for (int it = pre + int'(b.ctx.min_iter) + 1; it <= last; it++) begin
+      if (b.ctx.budget_en) begin
+        check(slack(b, start_time[it-1] - TIME_W'(BUDGET_AGE)) >= 0, $sformatf(
+              "%s: iteration %0d started past the budget", name, it));
+      end
+    end
+
+    // Length of the last full iteration followed by another
+    if (last > pre + 1) begin
+      span = start_cycle[last-1] - start_cycle[last-2];
+      check(longint'(iter_cycles) == span, $sformatf(
+            "%s: ITER_CYCLES %0d, first issues %0d apart", name, iter_cycles, span));
+    end
+  endtask
+
   initial begin
     ym_dec_blk_t b;
     int core;
@@ -343,6 +454,8 @@ module ym_sched_tb;
     flush_valid = 1'b0;
     flush_tag = 1'b0;
     side_complete = 2'b11;
+    time_now = 32'hFFFF_F000;
+    reserve = '0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
@@ -412,6 +525,83 @@ module ym_sched_tb;
     b = make_block(1'b1, 384, 1, 6, 2, 1'b1, 1'b1, 1'b0, 20);
     run_block("pass_complete", b, 0, 2, 3);
     check(release_complete[0], "pass_complete: side not complete at its release");
+
+    // Budget: a distant deadline never stops, a passed one stops after exactly min_iter full
+    // iterations, min_iter equal to max_iter never stops, and pre-iterations are never cut
+    $display("phase: iteration budget");
+    b = make_block(1'b0, 384, 1, 5, 0, 1'b0, 1'b0, 1'b0, 1);
+    b.ctx.budget_en = 1'b1;
+    b.ctx.min_iter = 2;
+    b.ctx.slot = 4'd9;
+    b.ctx.deadline = time_now + 32'h4000_0000;
+    run_budget("budget_far", b, 5);
+    b.ctx.deadline = time_now - 32'd100;
+    run_budget("budget_past", b, 2);
+    b.ctx.deadline = time_now + 32'h8000_1000;
+    run_budget("budget_far_wraps_to_past", b, 2);
+    b.ctx.budget_en = 1'b0;
+    b.ctx.deadline = time_now - 32'd100;
+    run_budget("budget_off_past", b, 5);
+    b.ctx.budget_en = 1'b1;
+    b.ctx.min_iter = 5;
+    b.ctx.slot = 4'd3;
+    run_budget("budget_min_is_max", b, 5);
+    b = make_block(1'b0, 384, 1, 4, 2, 1'b1, 1'b1, 1'b0, 20);
+    b.ctx.budget_en = 1'b1;
+    b.ctx.min_iter = 1;
+    b.ctx.deadline = time_now - 32'd5000;
+    run_budget("budget_past_pre", b, 1);
+    b = make_block(1'b1, 64, 0, 6, 1, 1'b1, 1'b1, 1'b0, 38);
+    b.ctx.budget_en = 1'b1;
+    b.ctx.min_iter = 3;
+    b.ctx.deadline = time_now - 32'd1;
+    run_budget("budget_past_bg2", b, 3);
+
+    // Sweep the deadline of one block with a reserve: the stops follow the rule at every
+    // boundary and the iteration count never falls as the deadline moves out
+    begin
+      int previous;
+      int counts [$];
+      reserve = RESV_W'(700);
+      previous = 0;
+      b = make_block(1'b0, 384, 1, 6, 0, 1'b0, 1'b0, 1'b0, 6);
+      b.ctx.budget_en = 1'b1;
+      b.ctx.min_iter = 1;
+      for (int offset = 0; offset <= 8 * t_iter(b) + 1200; offset += 37) begin
+        b.ctx.deadline = time_now + TIME_W'(offset);
+        run_budget($sformatf("budget_sweep_%0d", offset), b, -1);
+        check(fires[$].iter >= previous, $sformatf(
+              "budget_sweep_%0d: %0d iterations after %0d", offset, fires[$].iter, previous));
+        previous = fires[$].iter;
+        counts.push_back(previous);
+      end
+      check(counts[0] == 1 && counts[$] == 6, $sformatf(
+            "budget sweep from %0d to %0d iterations", counts[0], counts[$]));
+      reserve = '0;
+    end
+
+    // T_iter of random prunings of both graphs, with sparse and dense extension rows
+    $display("phase: iteration bound");
+    for (int n = 0; n < 24; n++) begin
+      bit bg2;
+      int density;
+      bg2 = 1'(n % 2);
+      density = 20 + 35 * ((n / 2) % 3);
+      b = make_block(bg2, bg2 ? 64 : 384, bg2 ? 0 : 1, 1, 0, 1'b0, 1'b0, 1'b0, 0);
+      for (int r = 0; r < int'(NUM_ROWS[bg2]) - int'(CORE_ROWS); r++) begin
+        b.active_ext[r] = ($urandom_range(99) < density);
+      end
+      run_budget($sformatf("bound_%0d", n), b, 1);
+    end
+
+    // Random stalls change nothing but the timing
+    stall_random = 1'b1;
+    b = make_block(1'b1, 208, 6, 4, 2, 1'b1, 1'b1, 1'b1, 10);
+    b.ctx.budget_en = 1'b1;
+    b.ctx.min_iter = 2;
+    b.ctx.deadline = time_now - 32'd7;
+    run_budget("budget_past_stalls", b, 2);
+    stall_random = 1'b0;
 
     repeat (20) @(posedge clk);
     if (errors != 0) $fatal(1, "FAIL ym_sched: %0d errors", errors);

@@ -1,0 +1,3 @@
+rtl/ym_pkg.sv
+rtl/front/ym_budget.sv
+dv/unit/ym_budget/ym_budget_tb.sv
