@@ -719,6 +719,12 @@ merged coverage data.
        requested while one core decodes a kernel-only side and the other
        holds a decoded block
      - ``cg_dispatch``
+   * - Iteration budget
+     - A budget stop at ``min_iter`` and above it, a stop with a nonzero
+       reserve, a deadline miss, a deadline already past when the
+       descriptor is fetched, deadlines ahead of and behind ``TIME`` across
+       its wrap, budget stops of one slot on both cores and on one core
+     - ``cg_budget``
 
 Bins not reached
 ~~~~~~~~~~~~~~~~

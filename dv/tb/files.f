@@ -8,4 +8,5 @@ dv/tb/ym_tb_axi_check.sv
 dv/tb/ym_tb_checker.sv
 dv/tb/ym_tb_cover.sv
 dv/tb/ym_tb_cover_cores.sv
+dv/tb/ym_tb_cover_budget.sv
 dv/tb/ym_tb.sv

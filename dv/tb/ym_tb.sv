@@ -15,6 +15,7 @@ module ym_tb
   localparam int unsigned SHOW_MISMATCHES = 5;
   localparam longint unsigned KERNEL_ONLY_WAIT = 50_000;
   localparam int RACE_OFFSETS = 8;
+  localparam int OUTPUT_WAIT = (DEC_CORES > 1) ? 96 : 32;
 
   logic i_clk;
   logic i_rst_n;
@@ -138,6 +139,8 @@ module ym_tb
     .i_rst_n(i_rst_n)
   );
 
+  ym_tb_cover_budget #(.DEC_CORES(DEC_CORES)) u_cover_budget (.*);
+
   // Register driver
   ym_tb_axil_drv u_regs (
     .i_clk(i_clk),
@@ -257,6 +260,7 @@ module ym_tb
   ym_tb_beat_file expect_harq_after_reset;
   ym_tb_beat_file expect_harq_bursts;
   ym_tb_beat_file descriptors;
+  ym_tb_job_file expect_jobs;
   string case_dir;
   string case_name;
   longint unsigned cycle = 0;
@@ -285,6 +289,19 @@ module ym_tb
   longint unsigned cmpl_hold_until;
   longint unsigned cmpl_cycles[$];
   int unsigned harq_aw_count = 0;
+
+  // TIME base and its write, from which the testbench bounds TIME in every cycle
+  logic [TIME_W-1:0] time_base;
+  logic [RESV_UNIT_W-1:0] budget_reserve;
+  bit budget_rules;
+  bit time_written = 0;
+  bit time_each_job;
+  int unsigned time_epoch = 0;
+  longint unsigned time_write_first;
+  longint unsigned time_write_last;
+  longint unsigned release_cycle;
+  bit deadline_irq_seen = 0;
+  int unsigned irq_clear_index = 0;
 
   // Soft-reset window bookkeeping
   bit srst_watch = 0;
@@ -321,6 +338,61 @@ module ym_tb
       cmpl_writes_open <= cmpl_writes_open +
           32'(o_m_axi_host_awvalid && i_m_axi_host_awready && o_m_axi_host_awid == HOST_ID_CMPL) -
           32'(i_m_axi_host_bvalid && o_m_axi_host_bready && i_m_axi_host_bid == HOST_ID_CMPL);
+    end
+  end
+
+  // Completion entries as written at the host port, with the cycle of their address
+  logic [AXI_ID_W-1:0] port_aw_id[$];
+  longint unsigned port_aw_cycle[$];
+  int unsigned port_aw_beats[$];
+  logic [AXI_DATA_W-1:0] port_w_data[$];
+  logic [CMPL_BYTES*8-1:0] cmpl_entry[$];
+  longint unsigned cmpl_entry_cycle[$];
+  logic [1:0] cmpl_entry_resp[$];
+  int unsigned cmpl_time_epoch[$];
+  longint unsigned cmpl_time_first[$];
+  longint unsigned cmpl_time_last[$];
+
+  always @(posedge i_clk) begin
+    logic [CMPL_BYTES*8-1:0] entry;
+    if (!model_rst_n) begin
+      port_aw_id.delete();
+      port_aw_cycle.delete();
+      port_aw_beats.delete();
+      port_w_data.delete();
+      cmpl_entry.delete();
+      cmpl_entry_cycle.delete();
+      cmpl_entry_resp.delete();
+      cmpl_time_epoch.delete();
+      cmpl_time_first.delete();
+      cmpl_time_last.delete();
+    end else if (i_rst_n) begin
+      if (o_m_axi_host_awvalid && i_m_axi_host_awready) begin
+        port_aw_id.push_back(o_m_axi_host_awid);
+        port_aw_cycle.push_back(cycle);
+        port_aw_beats.push_back(int'(o_m_axi_host_awlen) + 1);
+      end
+      if (o_m_axi_host_wvalid && i_m_axi_host_wready) port_w_data.push_back(o_m_axi_host_wdata);
+
+      // Pair each address with its beats in order, whichever the memory took first
+      while (port_aw_id.size() != 0 && port_w_data.size() >= int'(port_aw_beats[0])) begin
+        if (port_aw_id[0] == HOST_ID_CMPL) begin
+          entry = '0;
+          for (int b = 0; b < int'(CMPL_BEATS) && b < int'(port_aw_beats[0]); b++)
+          entry[b*AXI_DATA_W+:AXI_DATA_W] = port_w_data[b];
+          cmpl_entry.push_back(entry);
+          cmpl_entry_cycle.push_back(port_aw_cycle[0]);
+          cmpl_time_epoch.push_back(time_epoch);
+          cmpl_time_first.push_back(time_write_first);
+          cmpl_time_last.push_back(time_write_last);
+        end
+        repeat (port_aw_beats[0]) void'(port_w_data.pop_front());
+        void'(port_aw_id.pop_front());
+        void'(port_aw_cycle.pop_front());
+        void'(port_aw_beats.pop_front());
+      end
+      if (i_m_axi_host_bvalid && o_m_axi_host_bready && i_m_axi_host_bid == HOST_ID_CMPL)
+        cmpl_entry_resp.push_back(i_m_axi_host_bresp);
     end
   end
 
@@ -627,6 +699,12 @@ module ym_tb
     expect_completions = int'(cfg.get("expect_completions", num_jobs));
     unsent_beats = int'(cfg.get("unsent_beats", 0));
     cmpl_hold_until = cfg.get("cmpl_hold_cycles", 0);
+    time_base = TIME_W'(cfg.need("time_base"));
+    budget_reserve = RESV_UNIT_W'(cfg.need("budget_reserve"));
+    budget_rules = cfg.get("budget_rules", 0) != 0;
+    time_each_job = cfg.get("time_each_job", 0) != 0;
+    if (time_each_job && !serial) note_error("time_each_job needs serial 1");
+    if (cfg.need("budget_reserve") > 64'hFFFF) note_error("budget_reserve does not fit 16 bits");
     if (soft_reset_requested() && serial) note_error("a soft reset needs serial 0");
     if (int'(cfg.has(
             "soft_reset_at_beat"
@@ -654,6 +732,15 @@ module ym_tb
     expect_harq = read_file("expect_harq.hex", FILE_EXPECT, 1);
     expect_regs = read_file("expect_regs.txt", FILE_REGS, 1);
     expect_harq_bursts = read_file("expect_harq_bursts.txt", FILE_REGS, 0);
+    expect_jobs = new();
+    if (expect_jobs.load({case_dir, "/expect_jobs.txt"}) < 0)
+      note_error($sformatf("cannot open %s/expect_jobs.txt", case_dir));
+    else
+      $display(
+          "[tb] expect_jobs.txt: %0d completions, %0d budget results",
+          expect_jobs.job.size(),
+          expect_jobs.count.num()
+      );
     if (desc_refill) begin
       descriptors = read_file("descriptors.hex", FILE_MEM, 1);
       if (descriptors != null && descriptors.size() != int'(num_jobs))
@@ -730,6 +817,9 @@ module ym_tb
     cmpl_seen = 0;
     cmpl_index = 0;
     cmpl_cycles.delete();
+    time_written = 0;
+    deadline_irq_seen = 0;
+    irq_clear_index = 0;
   endfunction
 
   // Reset everything, then write and read a register and offer a stream beat in the first cycle
@@ -751,6 +841,7 @@ module ym_tb
     model_rst_n <= 1'b1;
     @(posedge i_clk);
     i_rst_n <= 1'b1;
+    release_cycle = cycle + 1;
     irq_check_en <= 1'b1;
     fork
       u_regs.read32(REG_ID, data, resp, 1'b1);
@@ -778,6 +869,7 @@ module ym_tb
     expect_reg(REG_VERSION, VERSION_VALUE, '1, "VERSION");
     expect_reg(REG_BUILD, {10'b0, 2'(DEC_CORES), 2'b0, HARQ_COMPAND, DUAL_ISSUE, 6'b0, 10'(Z_MAX)},
                32'h0033_03FF, "BUILD");
+    check_budget_registers();
     u_regs.write_ok(REG_DESC_BASE_LO, desc_base[31:0]);
     u_regs.write_ok(REG_DESC_BASE_HI, desc_base[63:32]);
     u_regs.write_ok(REG_DESC_SIZE, desc_size);
@@ -805,6 +897,66 @@ module ym_tb
     expect_reg(REG_CMPL_BASE_HI, cmpl_base[63:32], '1, {"CMPL_BASE_HI ", when});
     expect_reg(REG_CMPL_SIZE, cmpl_size, '1, {"CMPL_SIZE ", when});
     expect_reg(REG_IRQ_ENABLE, 32'(irq_enable), 32'((1 << IRQ_W) - 1), {"IRQ_ENABLE ", when});
+    expect_reg(REG_BUDGET_RESERVE, 32'(budget_reserve), '1, {"BUDGET_RESERVE ", when});
+    if (time_written) check_time({"TIME ", when});
+  endtask
+
+  // TIME in a cycle lies between these bounds, because the write of the base took effect between
+  // its handshake and its response, and the cycle after it reads the written value
+  function automatic logic [TIME_W-1:0] time_low(longint unsigned at, longint unsigned write_last);
+    return time_base + TIME_W'(at - write_last - 2);
+  endfunction
+
+  function automatic logic [TIME_W-1:0] time_high(longint unsigned at, longint unsigned write_first);
+    return time_base + TIME_W'(at - write_first - 1);
+  endfunction
+
+  function automatic longint time_diff(logic [TIME_W-1:0] a, logic [TIME_W-1:0] b);
+    logic [TIME_W-1:0] difference;
+    difference = a - b;
+    return longint'($signed(difference));
+  endfunction
+
+  task automatic check_time(string what);
+    logic [31:0] data;
+    logic [TIME_W-1:0] low;
+    logic [TIME_W-1:0] high;
+    u_regs.read_ok(REG_TIME, data);
+    low = time_low(u_regs.last_ar_cycle, time_write_last);
+    high = time_high(u_regs.cycle, time_write_first);
+    if (time_diff(data, low) < 0 || time_diff(data, high) > 0)
+      note_error($sformatf("%s: reads %h, expected %h to %h", what, data, low, high));
+  endtask
+
+  // Reset values of the budget registers and the width of BUDGET_RESERVE, then the case's reserve
+  task automatic check_budget_registers();
+    logic [31:0] data;
+    longint low;
+    longint high;
+    u_regs.read_ok(REG_TIME, data);
+    low = longint'(u_regs.last_ar_cycle) - longint'(release_cycle) - 1;
+    high = longint'(u_regs.cycle) - longint'(release_cycle) + 1;
+    if (longint'(data) < low || longint'(data) > high)
+      note_error($sformatf("TIME after reset reads %0d, expected %0d to %0d", data, low, high));
+    expect_reg(REG_BUDGET_RESERVE, 0, '1, "BUDGET_RESERVE after reset");
+    expect_reg(REG_PERF_BUDGET_STOPS, 0, '1, "PERF_BUDGET_STOPS after reset");
+    expect_reg(REG_ERR_DEADLINE, 0, '1, "ERR_DEADLINE after reset");
+    expect_reg(REG_ITER_CYCLES, 0, '1, "ITER_CYCLES0 after reset");
+    expect_reg(REG_ITER_CYCLES + 12'h4, 0, '1, "ITER_CYCLES1 after reset");
+    u_regs.write_ok(REG_BUDGET_RESERVE, '1);
+    expect_reg(REG_BUDGET_RESERVE, 32'h0000_FFFF, '1, "BUDGET_RESERVE written with ones");
+    u_regs.write_ok(REG_BUDGET_RESERVE, 32'(budget_reserve));
+  endtask
+
+  // Load TIME with the case's base right before a doorbell
+  task automatic write_time_base();
+    u_regs.write_ok(REG_TIME, time_base);
+    time_write_first = u_regs.last_aw_cycle > u_regs.last_w_cycle ? u_regs.last_aw_cycle : u_regs.last_w_cycle;
+    time_write_last = u_regs.last_b_cycle;
+    time_written = 1;
+    time_epoch++;
+    check_time("TIME after its write");
+    $display("[tb] cycle %0d: TIME loaded with %h", cycle, time_base);
   endtask
 
   // Collect new completions and hand their ring entries back
@@ -837,6 +989,7 @@ module ym_tb
       if (irq_mode) begin
         while (o_irq !== 1'b1) @(posedge i_clk);
         u_regs.read_ok(REG_IRQ_STATUS, status);
+        if (status[IRQ_DEADLINE]) deadline_irq_seen = 1;
         if ((status[IRQ_W-1:0] & irq_enable) == 0)
           note_error($sformatf("o_irq high but IRQ_STATUS %h has no enabled cause", status));
         u_regs.write_ok(REG_IRQ_STATUS, status);
@@ -1004,8 +1157,10 @@ module ym_tb
   // Submit the jobs and wait for their completions
   task automatic run_jobs(bit check_each);
     ym_tb_beat_file per_job;
+    write_time_base();
     if (serial) begin
       for (int k = 0; k < int'(num_jobs); k++) begin
+        if (time_each_job && k != 0) write_time_base();
         place_job_injects(k);
         if (desc_refill) u_host_mem.put_beat(descriptors.addr[k], descriptors.data[k]);
         u_regs.write_ok(REG_DESC_PROD, (k + 1) % desc_size);
@@ -1077,6 +1232,7 @@ module ym_tb
     pause = cfg.need("soft_reset_pause_beat");
     min_cmpl = int'(cfg.get("soft_reset_after_completions", 0));
     u_llr_src.pause_at = longint'(pause);
+    write_time_base();
     u_regs.write_ok(REG_DESC_PROD, num_jobs % desc_size);
     submitted = num_jobs;
     $display(
@@ -1103,6 +1259,7 @@ module ym_tb
     first = int'(cfg.get("soft_reset_submit_first", 0));
     pause = cfg.need("soft_reset_pause_beat");
     u_llr_src.pause_at = longint'(pause);
+    write_time_base();
     if (first != 0) begin
       u_regs.write_ok(REG_DESC_PROD, first % desc_size);
       submitted = first;
@@ -1164,11 +1321,14 @@ module ym_tb
     longint unsigned last_busy_ar;
     longint unsigned write_b_cycle;
     bit in_progress;
+    bit time_seen_in_reset;
     jobs_after = int'(cfg.need("jobs_after_reset"));
+    time_seen_in_reset = 0;
     delay = 0;
     if (cfg.has("soft_reset_at_beat")) begin
       at_beat = cfg.need("soft_reset_at_beat");
       u_llr_src.pause_at = longint'(at_beat);
+      write_time_base();
       u_regs.write_ok(REG_DESC_PROD, num_jobs % desc_size);
       submitted = num_jobs;
       $display("[tb] cycle %0d: %0d jobs submitted, soft reset after LLR beat %0d", cycle, num_jobs, at_beat);
@@ -1214,6 +1374,9 @@ module ym_tb
     fork
       begin
         if (host_soft_reset()) u_regs.write_ok(REG_DESC_PROD, jobs_after % desc_size);
+        else if (cfg.has("soft_reset_held_addr"))
+          u_regs.write_ok(AXIL_ADDR_W'(cfg.get("soft_reset_held_addr", 0)), 32'(cfg.get(
+                          "soft_reset_held_value", 0)));
         else u_regs.write_ok(REG_IRQ_ENABLE, 32'(irq_enable));
         write_b_cycle = u_regs.last_b_cycle;
       end
@@ -1225,6 +1388,12 @@ module ym_tb
           in_progress = data[1];
           if (in_progress) begin
             last_busy_ar = u_regs.last_ar_cycle;
+
+            // TIME keeps counting through a soft reset
+            if (time_written && !time_seen_in_reset) begin
+              check_time("TIME during the soft reset");
+              time_seen_in_reset = 1;
+            end
             if (!status[1])
               note_error($sformatf("STATUS %h shows no soft reset while CONTROL %h does", status, data));
             if (srst_first_ready <= last_busy_ar)
@@ -1247,7 +1416,11 @@ module ym_tb
 
     // Ring indices cleared, configuration kept. The DESC_PROD write held during the reset has
     // started the new jobs, so their fetch may already have moved DESC_CONS.
+    if (cfg.get("soft_reset_held_addr", 0) == 64'(REG_BUDGET_RESERVE))
+      budget_reserve = RESV_UNIT_W'(cfg.get("soft_reset_held_value", 0));
     u_regs.write_ok(REG_IRQ_STATUS, '1);
+    deadline_irq_seen = 0;
+    irq_clear_index = cmpl_entry.size();
     if (host_soft_reset()) begin
       expect_reg(REG_CMPL_PROD, 0, '1, "CMPL_PROD after soft reset");
       expect_reg(REG_DESC_PROD, jobs_after % desc_size, '1, "DESC_PROD written during the soft reset");
@@ -1391,6 +1564,290 @@ module ym_tb
       note_error($sformatf("early_start: no four completions from job %0d", early_start_first));
   endtask
 
+  // End time of a completion against the testbench's own view of TIME
+  function automatic void check_end_time(int k, ym_tb_job_t job, logic [TIME_W-1:0] end_time,
+                                         inout logic [TIME_W-1:0] previous, inout bit have_previous);
+    logic [TIME_W-1:0] written;
+    longint waited;
+    string label;
+    label = $sformatf("completion %0d (tag %h)", k, job.tag);
+    if (!time_written) begin
+      note_error($sformatf("%s: written before the testbench loaded TIME", label));
+      return;
+    end
+    if (time_diff(end_time, time_base) <= 0)
+      note_error($sformatf("%s: end time %h not after the TIME base %h", label, end_time, time_base));
+    if (have_previous && time_diff(end_time, previous) <= 0)
+      note_error($sformatf(
+                 "%s: end time %h not after the %h of the completion before", label, end_time, previous));
+    written = time_high(cmpl_entry_cycle[k], cmpl_time_first[k]);
+    if (time_diff(end_time, written) > 0)
+      note_error($sformatf("%s: end time %h after TIME %h at its completion write", label, end_time, written
+                 ));
+    waited = time_diff(time_low(cmpl_entry_cycle[k], cmpl_time_last[k]), end_time);
+    if (job.latency != 0 && waited > longint'(job.latency))
+      note_error($sformatf(
+                 "%s: completion written %0d cycles after the end time %h, more than %0d",
+                 label,
+                 waited,
+                 end_time,
+                 job.latency
+                 ));
+    previous = end_time;
+    have_previous = 1;
+  endfunction
+
+  // Iteration counts, flags, budget-stop bits and output of a budget job at the counts it reports
+  function automatic void check_budget_job(int k, ym_tb_job_t job, logic [CMPL_BYTES*8-1:0] entry,
+                                           logic [TIME_W-1:0] end_time,
+                                           ref logic [AXI_DATA_W-1:0] out_data[logic [AXI_ADDR_W-1:0]],
+                                           ref logic [63:0] out_mask[logic [AXI_ADDR_W-1:0]]);
+    int unsigned count;
+    int unsigned low;
+    int unsigned high;
+    int unsigned sum;
+    longint late_limit;
+    bit all_ok;
+    bit stop;
+    logic [23:0] shares;
+    longint unsigned block;
+    ym_tb_count_t result;
+    string label;
+    logic [AXI_ADDR_W-1:0] addr;
+    sum = 0;
+    all_ok = 1;
+    shares = '0;
+    for (int unsigned r = 0; r < job.blocks; r++) begin
+      label = $sformatf("completion %0d (tag %h) block %0d", k, job.tag, r);
+      count = int'(entry[8*(CMPL_CB_STATUS_BYTE+r)+:7]);
+      stop = entry[8*CMPL_STOP_BYTE+r];
+      block = ym_tb_job_file::key(k, r);
+      if (!expect_jobs.count.exists(ym_tb_job_file::key(k, r, count))) begin
+        low = expect_jobs.low.exists(block) ? expect_jobs.low[block] : 0;
+        high = expect_jobs.high.exists(block) ? expect_jobs.high[block] : 0;
+        note_error($sformatf("%s: %0d iterations, the model allows %0d to %0d", label, count, low, high));
+        return;
+      end
+      result = expect_jobs.count[ym_tb_job_file::key(k, r, count)];
+      if (entry[8*(CMPL_CB_STATUS_BYTE+r)+7] != result.crc_ok)
+        note_error($sformatf(
+                   "%s: crc_ok %0d at %0d iterations, expected %0d",
+                   label,
+                   entry[8*(CMPL_CB_STATUS_BYTE+r)+7],
+                   count,
+                   result.crc_ok
+                   ));
+      if (stop != result.stop)
+        note_error($sformatf(
+                   "%s: budget-stop bit %0d at %0d iterations, expected %0d", label, stop, count, result.stop
+                   ));
+      sum += count;
+      all_ok &= result.crc_ok;
+      shares ^= result.share;
+      for (int i = result.first; i < result.first + result.lines; i++) begin
+        addr = expect_jobs.bits_addr[i];
+        if (!out_data.exists(addr)) begin
+          out_data[addr] = '0;
+          out_mask[addr] = '0;
+        end
+        out_data[addr] |= expect_jobs.bits_data[i];
+        out_mask[addr] |= expect_jobs.bits_mask[i];
+      end
+
+      // Rules of the budget that hold while the host takes every write at once
+      if (budget_rules && stop && time_diff(
+              job.deadline, end_time
+          ) >= longint'(expect_jobs.t_iter[block] + T_TAIL + expect_jobs.reserve[block] + OUTPUT_WAIT))
+        note_error($sformatf(
+                   "%s: stopped by the budget, yet the job ends %0d cycles before its deadline, T_iter %0d, reserve %0d",
+                   label,
+                   time_diff(
+                       job.deadline, end_time
+                   ),
+                   expect_jobs.t_iter[block],
+                   expect_jobs.reserve[block]
+                   ));
+
+      // With one core the waiting count of a running block is its own blocks_after, so the block
+      // must also leave its own reserve before the deadline
+      late_limit = OUTPUT_WAIT - (DEC_CORES > 1 ? 0 : longint'(expect_jobs.reserve[block]));
+      if (budget_rules && r == job.blocks - 1 && result.full > job.min_iter && time_diff(
+              end_time, job.deadline
+          ) > late_limit)
+        note_error($sformatf(
+                   "%s: %0d full iterations, above min_iter %0d, and ends %0d cycles after its deadline, limit %0d",
+                   label,
+                   result.full,
+                   job.min_iter,
+                   time_diff(
+                       end_time, job.deadline
+                   ),
+                   late_limit
+                   ));
+    end
+    label = $sformatf("completion %0d (tag %h)", k, job.tag);
+    if (int'(entry[8*4+:16]) != sum)
+      note_error($sformatf("%s: iteration sum %0d, the blocks report %0d", label, entry[8*4+:16], sum));
+    if (entry[8*2+CST_ALL_CB_OK] != all_ok)
+      note_error($sformatf("%s: all_cb_ok %0d, expected %0d", label, entry[8*2+CST_ALL_CB_OK], all_ok));
+    if (entry[8*2+CST_TB_CRC_OK] != (shares == '0))
+      note_error($sformatf("%s: tb_crc_ok %0d, expected %0d", label, entry[8*2+CST_TB_CRC_OK], shares == '0));
+    if (entry[8*2+:4] != job.flags)
+      note_error($sformatf("%s: flags %h, expected %h in bits 3:0", label, entry[8*2+:8], job.flags));
+  endfunction
+
+  // Iteration count of block 0 along a deadline sweep, which rises from min_iter to the count
+  // without the budget and never falls
+  function automatic void check_sweep(int k, ym_tb_job_t job, logic [CMPL_BYTES*8-1:0] entry,
+                                      inout int unsigned previous, inout int unsigned jobs);
+    int unsigned count;
+    longint unsigned block;
+    count = int'(entry[8*CMPL_CB_STATUS_BYTE+:7]);
+    block = ym_tb_job_file::key(k, 0);
+    $display("SWEEP job=%0d deadline=%0d iters=%0d stop=%0d", k, time_diff(job.deadline, time_base), count,
+             entry[8*CMPL_STOP_BYTE]);
+    if (jobs != 0 && count < previous)
+      note_error($sformatf(
+                 "sweep: completion %0d reports %0d iterations, fewer than the %0d before", k, count, previous
+                 ));
+    if (job.sweep == SWEEP_FIRST && expect_jobs.low.exists(block) && count != expect_jobs.low[block])
+      note_error($sformatf(
+                 "sweep: first job reports %0d iterations, expected %0d", count, expect_jobs.low[block]));
+    if (job.sweep == SWEEP_LAST && expect_jobs.high.exists(block) && count != expect_jobs.high[block])
+      note_error($sformatf(
+                 "sweep: last job reports %0d iterations, expected %0d", count, expect_jobs.high[block]));
+    previous = count;
+    jobs++;
+  endfunction
+
+  // Completion entries seen at the port against expect_jobs.txt, then the budget counters
+  task automatic check_completions();
+    ym_tb_job_t job;
+    logic [CMPL_BYTES*8-1:0] entry;
+    logic [TIME_W-1:0] end_time;
+    logic [TIME_W-1:0] previous;
+    logic [AXI_DATA_W-1:0] out_data[logic [AXI_ADDR_W-1:0]];
+    logic [63:0] out_mask[logic [AXI_ADDR_W-1:0]];
+    logic [AXI_DATA_W-1:0] differ;
+    logic [31:0] data;
+    bit have_previous;
+    bit late;
+    bit miss;
+    int unsigned stops;
+    int unsigned misses;
+    int unsigned misses_after_clear;
+    int unsigned budget_jobs;
+    int unsigned compared;
+    int unsigned sweep_count;
+    int unsigned sweep_jobs;
+    string label;
+    have_previous = 0;
+    sweep_count = 0;
+    sweep_jobs = 0;
+    stops = 0;
+    misses = 0;
+    misses_after_clear = 0;
+    budget_jobs = 0;
+    if (cmpl_entry.size() != expect_jobs.job.size())
+      note_error(
+          $sformatf(
+          "%0d completion writes seen, expect_jobs.txt lists %0d", cmpl_entry.size(), expect_jobs.job.size()
+          ));
+    for (int k = 0; k < cmpl_entry.size() && k < expect_jobs.job.size(); k++) begin
+      job = expect_jobs.job[k];
+      entry = cmpl_entry[k];
+      label = $sformatf("completion %0d (tag %h)", k, job.tag);
+      if (entry[TAG_W-1:0] != job.tag) begin
+        note_error($sformatf("%s: written with tag %h", label, entry[TAG_W-1:0]));
+        continue;
+      end
+
+      // Counted whatever the write response, as the counters do
+      for (int unsigned r = 0; r < 8 * (CMPL_BYTES - CMPL_STOP_BYTE); r++) begin
+        if (!entry[8*CMPL_STOP_BYTE+r]) continue;
+        if (r >= job.blocks || !job.budget) note_error($sformatf("%s: budget-stop bit %0d set", label, r));
+        else stops++;
+      end
+      miss = entry[8*2+CST_DEADLINE_MISS];
+      misses += int'(miss);
+      if (k >= int'(irq_clear_index)) misses_after_clear += int'(miss);
+      if (k >= cmpl_entry_resp.size() || cmpl_entry_resp[k] != AXI_RESP_OKAY) continue;
+
+      end_time = entry[8*CMPL_END_TIME_BYTE+:TIME_W];
+      if (entry[8*2+7]) note_error($sformatf("%s: bit 7 of byte 2 set", label));
+      if (job.blocks == 0) begin
+        if (end_time != '0) note_error($sformatf("%s: end time %h without code blocks", label, end_time));
+        continue;
+      end
+
+      // TIME loaded again before this job starts a new order of end times
+      if (k > 0 && cmpl_time_epoch[k] != cmpl_time_epoch[k-1]) have_previous = 0;
+      check_end_time(k, job, end_time, previous, have_previous);
+      late = time_diff(end_time, job.deadline) > 0;
+      if (job.late != LATE_ANY && late != job.late[0])
+        note_error($sformatf(
+                   "%s: end time %h, deadline %h, expected %s",
+                   label,
+                   end_time,
+                   job.deadline,
+                   job.late[0] ? "late" : "in time"
+                   ));
+      if (miss != (job.budget && late))
+        note_error($sformatf(
+                   "%s: deadline_miss %0d with end time %h and deadline %h, budget_en %0d",
+                   label,
+                   miss,
+                   end_time,
+                   job.deadline,
+                   job.budget
+                   ));
+      if (job.budget) begin
+        budget_jobs++;
+        check_budget_job(k, job, entry, end_time, out_data, out_mask);
+      end
+      if (job.sweep != 0) check_sweep(k, job, entry, sweep_count, sweep_jobs);
+    end
+    if (sweep_jobs != 0) $display("[tb] deadline sweep: %0d jobs", sweep_jobs);
+
+    // Output of budget jobs at the counts they report
+    compared = 0;
+    foreach (out_mask[addr]) begin
+      differ = (u_host_mem.get_beat(addr) ^ out_data[addr]) & byte_mask(out_mask[addr]);
+      compared++;
+      if (differ != '0)
+        note_error($sformatf(
+                   "budget output beat %h differs from the model at the reported counts, mask %h",
+                   addr,
+                   out_mask[addr]
+                   ));
+    end
+
+    // Counters and the deadline cause
+    u_regs.read_ok(REG_PERF_BUDGET_STOPS, data);
+    if (soft_reset_requested() ? data < stops : data != stops)
+      note_error($sformatf("PERF_BUDGET_STOPS %0d, the completions hold %0d budget-stop bits", data, stops));
+    expect_reg(REG_ERR_DEADLINE, misses, '1, "ERR_DEADLINE against the completions");
+    expect_reg(REG_ITER_CYCLES, 0, 32'hFFFF_0000, "ITER_CYCLES0 upper bits");
+    expect_reg(REG_ITER_CYCLES + 12'h4, 0, DEC_CORES > 1 ? 32'hFFFF_0000 : '1, "ITER_CYCLES1 at the end");
+    u_regs.read_ok(REG_IRQ_STATUS, data);
+    if ((data[IRQ_DEADLINE] || (irq_mode && deadline_irq_seen)) != (misses_after_clear != 0))
+      note_error($sformatf(
+                 "IRQ_STATUS.DEADLINE %0d (seen %0d), %0d completions with deadline_miss",
+                 data[IRQ_DEADLINE],
+                 deadline_irq_seen,
+                 misses_after_clear
+                 ));
+    if (cfg.has("min_budget_stops") && stops < cfg.get("min_budget_stops", 0))
+      note_error($sformatf(
+                 "%0d budget stops, the case needs at least %0d", stops, cfg.get("min_budget_stops", 0)));
+    if (cfg.has("max_budget_stops") && stops > cfg.get("max_budget_stops", 0))
+      note_error($sformatf(
+                 "%0d budget stops, the case allows at most %0d", stops, cfg.get("max_budget_stops", 0)));
+    $display(
+        "[tb] completions: %0d checked, %0d budget jobs with %0d output beats, %0d budget stops, %0d deadline misses, rules %s",
+        cmpl_entry.size(), budget_jobs, compared, stops, misses, budget_rules ? "on" : "off");
+  endtask
+
   // End-of-case checks
   task automatic final_checks();
     repeat (200) @(posedge i_clk);
@@ -1401,6 +1858,7 @@ module ym_tb
     void'(compare_image(expect_host, 0, "host memory"));
     void'(compare_image(expect_harq, 1, "HARQ memory"));
     if (expect_harq_bursts != null) compare_harq_bursts(expect_harq_bursts);
+    check_completions();
     for (int i = 0; i < expect_regs.size(); i++) begin
       expect_reg(AXIL_ADDR_W'(expect_regs.addr[i]), expect_regs.data[i][31:0], expect_regs.mask[i][31:0],
                  "end of case");

@@ -232,6 +232,146 @@ package ym_tb_pkg;
     endfunction
   endclass
 
+  // Hexadecimal word of a case file
+  function automatic logic [AXI_DATA_W-1:0] hex_word(string text, string where);
+    logic [AXI_DATA_W-1:0] value;
+    if ($sscanf(text, "%h", value) != 1) begin
+      note_error($sformatf("%s: '%s' is not a hexadecimal number", where, text));
+      return '0;
+    end
+    return value;
+  endfunction
+
+  // One completion of expect_jobs.txt, in the order of the completion writes
+  typedef struct {
+    logic [TAG_W-1:0] tag;
+    int unsigned blocks;
+    bit budget;
+    logic [TIME_W-1:0] deadline;
+    int unsigned min_iter;
+    logic [3:0] flags;
+    int unsigned late;
+    longint unsigned latency;
+    int unsigned sweep;
+  } ym_tb_job_t;
+
+  // Result of a budget block at one iteration count, with its lines of output bytes
+  typedef struct {
+    int unsigned full;
+    bit crc_ok;
+    bit stop;
+    logic [23:0] share;
+    int first;
+    int lines;
+  } ym_tb_count_t;
+
+  localparam int unsigned LATE_ANY = 2;
+  localparam int unsigned SWEEP_FIRST = 2;
+  localparam int unsigned SWEEP_LAST = 3;
+
+  class ym_tb_job_file;
+    ym_tb_job_t job[$];
+    longint unsigned t_iter[longint unsigned];
+    longint unsigned reserve[longint unsigned];
+    ym_tb_count_t count[longint unsigned];
+    int unsigned low[longint unsigned];
+    int unsigned high[longint unsigned];
+    logic [AXI_ADDR_W-1:0] bits_addr[$];
+    logic [63:0] bits_mask[$];
+    logic [AXI_DATA_W-1:0] bits_data[$];
+
+    static function longint unsigned key(int unsigned k, int unsigned r, int unsigned n = 0);
+      return (longint'(k) << 24) | (longint'(r) << 8) | longint'(n);
+    endfunction
+
+    // Return the number of completions, or -1 when the file cannot be opened
+    function automatic int load(string path);
+      int fd;
+      int line_number;
+      string line;
+      string words[$];
+      string where;
+      logic [63:0] value[10];
+      longint unsigned block_key;
+      longint unsigned count_key;
+      ym_tb_job_t entry;
+      ym_tb_count_t result;
+      fd = $fopen(path, "r");
+      if (fd == 0) return -1;
+      line_number = 0;
+      while ($fgets(
+          line, fd
+      )) begin
+        line_number++;
+        split_words(line, words);
+        if (words.size() == 0 || words[0].substr(0, 0) == "#") continue;
+        where = $sformatf("%s:%0d", path, line_number);
+        for (int i = 1; i < words.size() && i <= 10; i++) value[i-1] = 64'(hex_word(words[i], where));
+        case (words[0])
+          "job": begin
+            if (words.size() != 11 || value[0] != 64'(job.size())) begin
+              note_error(
+                  $sformatf(
+                  "%s: expected job K TAG C BUDGET DEADLINE MIN_ITER FLAGS LATE LATENCY SWEEP in order", where
+                  ));
+              continue;
+            end
+            entry.tag = TAG_W'(value[1]);
+            entry.blocks = int'(value[2]);
+            entry.budget = value[3][0];
+            entry.deadline = TIME_W'(value[4]);
+            entry.min_iter = int'(value[5]);
+            entry.flags = value[6][3:0];
+            entry.late = int'(value[7]);
+            entry.latency = value[8];
+            entry.sweep = int'(value[9]);
+            job.push_back(entry);
+          end
+          "block": begin
+            if (words.size() != 5) begin
+              note_error($sformatf("%s: expected block K R T_ITER RESERVE", where));
+              continue;
+            end
+            block_key = key(int'(value[0]), int'(value[1]));
+            t_iter[block_key] = value[2];
+            reserve[block_key] = value[3];
+          end
+          "count": begin
+            if (words.size() != 8) begin
+              note_error($sformatf("%s: expected count K R N FULL CRC_OK STOP SHARE", where));
+              continue;
+            end
+            block_key = key(int'(value[0]), int'(value[1]));
+            count_key = key(int'(value[0]), int'(value[1]), int'(value[2]));
+            result.full = int'(value[3]);
+            result.crc_ok = value[4][0];
+            result.stop = value[5][0];
+            result.share = value[6][23:0];
+            result.first = bits_addr.size();
+            result.lines = 0;
+            count[count_key] = result;
+            if (!low.exists(block_key) || int'(value[2]) < low[block_key]) low[block_key] = int'(value[2]);
+            if (!high.exists(block_key) || int'(value[2]) > high[block_key]) high[block_key] = int'(value[2]);
+          end
+          "bits": begin
+            count_key = key(int'(value[0]), int'(value[1]), int'(value[2]));
+            if (words.size() != 7 || !count.exists(count_key)) begin
+              note_error($sformatf("%s: expected bits K R N ADDR MASK DATA after its count line", where));
+              continue;
+            end
+            bits_addr.push_back(value[3]);
+            bits_mask.push_back(value[4]);
+            bits_data.push_back(hex_word(words[6], where));
+            count[count_key].lines++;
+          end
+          default: note_error($sformatf("%s: unknown line '%s'", where, words[0]));
+        endcase
+      end
+      $fclose(fd);
+      return job.size();
+    endfunction
+  endclass
+
   // Expand a byte mask to a bit mask
   function automatic logic [AXI_DATA_W-1:0] byte_mask(logic [AXI_STRB_W-1:0] strb);
     logic [AXI_DATA_W-1:0] mask;

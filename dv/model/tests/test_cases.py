@@ -9,7 +9,7 @@ from ym_model.case import generate
 
 CASES = sorted((Path(__file__).resolve().parents[2] / "tests" / "cases").glob("*.yaml"))
 EXPECTED = {"config.txt", "host_init.hex", "harq_init.hex", "llr.hex", "expect_host.hex",
-            "expect_harq.hex", "expect_regs.txt"}
+            "expect_harq.hex", "expect_regs.txt", "expect_jobs.txt"}
 
 
 def test_cases_exist():

@@ -6,12 +6,12 @@ from pathlib import Path
 
 import numpy as np
 
-from . import regs, tables
+from . import budget, regs, tables
 from .derive import code_block_geometry, derive
 from .descriptor import DESC_BYTES, Descriptor
 from .harq import HEADER_BYTES, UPDATING, BusCounter, Header, buffer_bytes, column_addr, column_beats, runs_of
 from .memory import ByteMemory, beat_hex
-from .system import CMPL_BYTES, Subsystem
+from .system import CMPL_BYTES, END_TIME_BYTE, STOP_BYTE, Subsystem
 from .transmit import encode_tb, rate_match_tb
 
 PAGE = 4096
@@ -31,12 +31,15 @@ CONFIG_DEFAULTS = {
     "z_max": tables.ZC_LIMIT,
     "compand_build": 1,
     "harq_init": "zero",
+    "time_base": 0,
+    "budget_reserve": 0,
+    "budget_rules": "auto",
 }
 
 # Settings fixed by the build of the design under test
 BUILD_CONFIG = {
-    "default": {"compand_build": 1},
-    "allout": {"compand_build": 0},
+    "default": {"compand_build": 1, "dec_cores": 2, "dual_issue": 1},
+    "allout": {"compand_build": 0, "dec_cores": 1, "dual_issue": 0},
 }
 
 JOB_DEFAULTS = {
@@ -60,12 +63,17 @@ JOB_DEFAULTS = {
     "llr_unit": 4.0,
     "fault_beats": 2,
     "out_offset": 0,
+    "budget_en": 0,
+    "slot": 0,
+    "deadline": 0,
+    "slot_blocks_after": 0,
 }
 
 JOB_KEYS = set(JOB_DEFAULTS) | {
     "A", "G", "E", "harq", "snr_db", "error_free", "seed", "tag", "cookie", "fault",
     "raw", "raw_add", "new_data", "packet_beats", "name",
     "preload", "after_reset", "complete", "inject", "desc_read_err", "block_snr_db",
+    "min_iter", "expect_late", "sweep", "raw_bytes",
 }
 
 # Error responses the model places on bursts of one job, by the memory model's counter
@@ -125,7 +133,11 @@ def _nominal_desc(spec, index, case_seed):
         ms_offset=spec["ms_offset"], llr_scale=spec["llr_scale"], tbs=spec["A"],
         tbs_lbrm=spec["tbs_lbrm"],
         cookie=spec.get("cookie", (case_seed << 32) | (0xC0DE0000 + index)),
+        budget_en=int(spec["budget_en"]), slot=int(spec["slot"]),
+        min_iter=int(spec.get("min_iter", 1 if spec["budget_en"] else 0)),
     )
+    if isinstance(spec["slot_blocks_after"], int):
+        desc.slot_blocks_after = spec["slot_blocks_after"]
     if "G" in spec:
         desc.g = spec["G"]
     else:
@@ -283,6 +295,14 @@ class CaseBuilder:
                 setattr(desc, key, value)
             for key, value in (spec.get("raw_add") or {}).items():
                 setattr(desc, key, getattr(desc, key) + value)
+            raw_bytes = self._raw_bytes(k, spec)
+            if raw_bytes:
+                packed = bytearray(desc.pack())
+                for offset, value in raw_bytes.items():
+                    packed[offset] = value
+                decoded = Descriptor.unpack(bytes(packed))
+                for key in vars(decoded):
+                    setattr(desc, key, getattr(decoded, key))
             p = derive(desc, self.config["z_max"], bool(self.config["compand_build"]))
             job = PreparedJob(k, spec, desc, p)
             rng = _rng(spec.get("seed", self.seed * 1000 + k), 7)
@@ -424,6 +444,9 @@ class CaseBuilder:
             self._run_main(model)
         self.harq = harq
         self.harq_bus_trace = model.harq_bus.trace
+        self._resolve_budget()
+        self.max_cycles = self._max_cycles()
+        self._budget_expectations()
 
     def _patch_harq(self, harq):
         """Set bits in bytes of the initial HARQ image, after the preloaded jobs."""
@@ -487,10 +510,24 @@ class CaseBuilder:
         self.outcomes[job.index] = outcome
         if not outcome.desc_err:
             self._expect_output(job.desc, outcome)
+        cmpl = self._cmpl_addr(job)
         if outcome.cmpl_write_err:
-            self.host.undefine(self._cmpl_addr(job), CMPL_BYTES)
+            self.host.undefine(cmpl, CMPL_BYTES)
         else:
-            self.host.write(self._cmpl_addr(job), outcome.completion)
+            self.host.write(cmpl, outcome.completion)
+
+            # The testbench checks what depends on timing or on the counts the design reports
+            if outcome.blocks:
+                self.host.undefine(cmpl + END_TIME_BYTE, 4)
+            if self._budgeted(job):
+                if any(kind == "host_bresp_err" for kind, _, owner, _ in self.injects if owner == job.index):
+                    raise ValueError(f"job {job.index}: a budget job takes no output write error")
+                C = job.params.C
+                self.host.undefine(cmpl + 2, 1)
+                self.host.undefine(cmpl + 4, 2)
+                self.host.undefine(cmpl + 64, C)
+                self.host.undefine(cmpl + STOP_BYTE, -(-C // 8))
+                self.host.undefine(job.desc.out_addr, job.desc.tbs // 8)
         self._log_job(job, outcome, label)
         return outcome
 
@@ -668,6 +705,207 @@ class CaseBuilder:
         if before:
             self.soft_reset_lines.append(f"soft_reset_after_completions {len(before)}")
 
+    # Iteration budget
+    @staticmethod
+    def _budgeted(job):
+        return bool(job.desc.budget_en) and job.params.legal
+
+    @staticmethod
+    def _raw_bytes(index, spec):
+        """Descriptor bytes that the case sets after the layout, reserved bits included."""
+        raw = {int(offset): int(value) for offset, value in (spec.get("raw_bytes") or {}).items()}
+        for offset, value in raw.items():
+            if not 0 <= offset < DESC_BYTES or not 0 <= value <= 0xFF:
+                raise ValueError(f"job {index}: raw_bytes {offset}: {value} is not a descriptor byte")
+        return raw
+
+    # Fields a job sets itself, through raw, raw_add or raw_bytes
+    RAW_BYTES_OF = {"deadline": range(20, 24), "slot_blocks_after": range(50, 52)}
+
+    def _raw(self, job, key):
+        if key in (job.spec.get("raw") or {}) or key in (job.spec.get("raw_add") or {}):
+            return True
+        touched = self._raw_bytes(job.index, job.spec)
+        return any(offset in touched for offset in self.RAW_BYTES_OF.get(key, ()))
+
+    def _cycles(self, job, block, iters):
+        return budget.block_cycles(job.params.bg, block, iters, self.dual)
+
+    def _natural_cycles(self, job, block):
+        extra = budget.t_core(job.params.bg, self.dual) if block.full_iters == 0 else 0
+        return self._cycles(job, block, block.full_iters) + extra
+
+    def _size_deadline(self, members, plan, jobs):
+        """Deadline, from the TIME base, at which the group needs load times the time at max_iter."""
+        if not isinstance(plan, dict) or "load" not in plan:
+            raise ValueError(f"deadline {plan!r} is not a number, far or a mapping with load")
+        load = float(plan["load"])
+        margin = float(plan.get("margin", 2))
+        blocks = [(j, b) for j in members if j.index in self.outcomes for b in self.outcomes[j.index].blocks]
+        if not blocks or load <= 0:
+            raise ValueError("a sized deadline needs decoded blocks and a positive load")
+        # A group of fewer blocks than cores keeps the other cores idle
+        cores = min(self.cores, len(blocks))
+        heavy = sum(self._cycles(j, b, j.desc.max_iter) for j, b in blocks) / cores
+        light = sum(self._cycles(j, b, j.desc.min_iter) for j, b in blocks) / cores
+
+        # Fetch and the first packet, then the blocks of earlier jobs at their own counts
+        first = members[0]
+        earlier = [j for j in jobs[:jobs.index(first)] if j.phase == first.phase and j not in members
+                   and j.index in self.outcomes]
+        host_lat, harq_lat = self.config["host_lat"][1], self.config["harq_lat"][1]
+        gap = min(90.0, float(self.config["stream_gap"]))
+        start = 4 * host_lat + 64 + first.beats * 100 / (100 - gap) + (3 * harq_lat if first.desc.harq_en else 0)
+        start += sum(self._natural_cycles(j, b) for j in earlier for b in self.outcomes[j.index].blocks) / self.cores
+        relative = int(round(start + heavy / load))
+        self.log.append(f"slot {first.desc.slot}: {len(blocks)} blocks need {heavy:.0f} cycles at max_iter "
+                        f"and {light:.0f} at min_iter on {cores} cores, start {start:.0f}, "
+                        f"deadline +{relative}")
+        if start + margin * light > relative:
+            raise ValueError(f"slot {first.desc.slot}: {margin:g} x {light:.0f} cycles at min_iter do not fit "
+                             f"the {relative - start:.0f} cycles before the deadline")
+        return relative
+
+    def _resolve_budget(self):
+        """Slot counts, deadlines and the reserve, which need the decoded blocks for T_iter."""
+        self.time_base = int(self.config["time_base"]) & budget.TIME_MASK
+        self.cores = int(self.config["dec_cores"])
+        self.dual = int(self.config["dual_issue"])
+        jobs = [j for j in self.jobs if j.phase != "preload"]
+        groups = {}
+        for job in jobs:
+            key = (job.phase, int(job.spec["slot"]), repr(job.spec["deadline"]))
+            groups.setdefault(key, []).append(job)
+
+        for members in groups.values():
+            # Blocks of the later legal descriptors of the group
+            for i, job in enumerate(members):
+                value = job.spec["slot_blocks_after"]
+                if self._raw(job, "slot_blocks_after"):
+                    continue
+                if value == "auto":
+                    job.desc.slot_blocks_after = sum(j.params.C for j in members[i + 1:] if j.params.legal)
+                elif not isinstance(value, int):
+                    raise ValueError(f"job {job.index}: slot_blocks_after must be a number or auto")
+                if not 0 <= job.desc.slot_blocks_after <= 0xFFF:
+                    raise ValueError(f"job {job.index}: slot_blocks_after {job.desc.slot_blocks_after} "
+                                     "does not fit 12 bits")
+
+            # One deadline for the group
+            value = members[0].spec["deadline"]
+            if isinstance(value, int) and not isinstance(value, bool):
+                relative = value
+            elif value == "far":
+                relative = budget.FAR
+            else:
+                relative = self._size_deadline(members, value, jobs)
+            for job in members:
+                if not self._raw(job, "deadline"):
+                    job.desc.deadline = (self.time_base + relative) & budget.TIME_MASK
+
+        # Reserve of one block at its min_iter, and the one a write held by the soft reset sets
+        value = self.config["budget_reserve"]
+        if value == "auto":
+            value = max((self._cycles(j, b, j.desc.min_iter)
+                         for j in jobs if self._budgeted(j) and j.index in self.outcomes
+                         for b in self.outcomes[j.index].blocks), default=0)
+        self.budget_reserve = int(value)
+        self.reserve_after = self.budget_reserve
+        held = self.config.get("soft_reset_held_write")
+        if held is not None:
+            if not self.soft_reset or "at_host" in self.soft_reset:
+                raise ValueError("soft_reset_held_write needs a soft reset at a beat or a HARQ write")
+            self.held_write = (int(held["addr"]), int(held["value"]) & 0xFFFFFFFF)
+            if self.held_write[0] & ~3 == regs.BUDGET_RESERVE:
+                self.reserve_after = self.held_write[1] & budget.RESERVE_MAX
+        for reserve in (self.budget_reserve, self.reserve_after):
+            if not 0 <= reserve <= budget.RESERVE_MAX:
+                raise ValueError(f"budget_reserve {reserve} does not fit 16 bits")
+        if any(self._budgeted(j) for j in jobs):
+            self.log.append(f"budget: TIME base {self.time_base:#010x}, reserve {self.budget_reserve} "
+                            f"cycles ({self.reserve_after} after a soft reset), {self.cores} cores")
+
+        # Jobs of a deadline sweep, each with TIME loaded before its own doorbell
+        sweep = [j for j in jobs if j.spec.get("sweep")]
+        self.sweep_role = {}
+        if sweep:
+            if not int(self.config["serial"]) or self.soft_reset:
+                raise ValueError("a deadline sweep needs serial 1 and no soft reset")
+            if not all(self._budgeted(j) for j in sweep):
+                raise ValueError("every job of a deadline sweep needs the budget and a legal descriptor")
+            deadlines = [budget.signed32(j.desc.deadline - self.time_base) for j in sweep]
+            if deadlines != sorted(deadlines):
+                raise ValueError("the deadlines of a sweep must not decrease")
+            for job in sweep:
+                self.sweep_role[job.index] = 1
+            self.sweep_role[sweep[0].index] = 2
+            self.sweep_role[sweep[-1].index] = 3
+
+    def _budget_expectations(self):
+        """Lines of expect_jobs.txt: every completion, and the results of budget jobs at each count."""
+        cfg = self.config
+        quiet = (not int(cfg["backpressure"]) and not int(cfg.get("host_write_backpressure", 0))
+                 and not int(cfg.get("cmpl_hold_cycles", 0)) and self.cmpl_size > len(self.outcomes))
+        rules = cfg["budget_rules"]
+        self.budget_rules = quiet if rules == "auto" else bool(int(rules))
+        host_lat, harq_lat = cfg["host_lat"][1], cfg["harq_lat"][1]
+
+        # Largest waiting count of each slot, for the reserve a block can see
+        widest = {}
+        for job in self.jobs:
+            if job.phase != "preload" and job.params.legal:
+                slot = job.desc.slot
+                widest[slot] = max(widest.get(slot, 0), job.params.C - 1 + job.desc.slot_blocks_after)
+
+        self.job_lines = []
+        for k, index in enumerate(self.outcomes):
+            job, outcome = self._by_index[index], self.outcomes[index]
+            d, p = job.desc, job.params
+            C = len(outcome.blocks)
+            late = job.spec.get("expect_late")
+            late = 2 if late is None else int(bool(late))
+            latency = 0
+            if quiet and not self.soft_reset and C and job.spec.get("fault") != "long" and \
+                    all(b.full_iters for b in outcome.blocks):
+                beats = -(-d.tbs // 512)
+                latency = 256 + beats + 2 * host_lat + (3 * harq_lat if d.harq_en else 0)
+            budgeted = self._budgeted(job)
+            self.job_lines.append(
+                f"job {k:x} {d.tag:x} {C:x} {int(budgeted)} {d.deadline:x} {d.min_iter:x} "
+                f"{outcome.flags & 0xF:x} {late:x} {latency:x} {self.sweep_role.get(index, 0):x}")
+            if not budgeted:
+                continue
+
+            relative = budget.signed32(d.deadline - self.time_base)
+            unit = self.reserve_after if job.phase == "after" else self.budget_reserve
+            reserve_max = budget.reserve(widest[d.slot], self.cores, max(self.budget_reserve, self.reserve_after))
+            summary = []
+            for r, block in enumerate(outcome.blocks):
+                bound = budget.t_iter(p.bg, block.active_ext, self.dual)
+                own = budget.reserve(C - 1 - r + d.slot_blocks_after, self.cores, unit)
+                where = budget.window(relative, bound, reserve_max, self.max_cycles)
+                self.job_lines.append(f"block {k:x} {r:x} {bound:x} {own:x}")
+                counts = budget.block_counts(block, d.min_iter, where)
+                summary.append(f"{where} {counts[0].count}..{counts[-1].count}")
+                for result in counts:
+                    share = budget.crc_share(p, r, result.bits)
+                    self.job_lines.append(f"count {k:x} {r:x} {result.count:x} {result.full:x} "
+                                          f"{int(result.crc_ok)} {int(result.stop)} {share:x}")
+                    first, values, _ = budget.output_share(p, r, result.bits)
+                    image = ByteMemory()
+                    image.write(d.out_addr + first, values)
+                    for addr, mask, data in image.beats():
+                        self.job_lines.append(f"bits {k:x} {r:x} {result.count:x} {addr:x} {mask:016x} "
+                                              f"{beat_hex(data)}")
+            self.log.append(f"job {job.index}: budget deadline {relative:+d}, min_iter {d.min_iter}, "
+                            f"counts {', '.join(summary)}")
+
+    def _descriptor_bytes(self, job):
+        packed = bytearray(job.desc.pack())
+        for offset, value in self._raw_bytes(job.index, job.spec).items():
+            packed[offset] = value
+        return np.frombuffer(bytes(packed), dtype=np.uint8)
+
     def _expect_output(self, desc, outcome):
         data = np.frombuffer(outcome.out_bytes, dtype=np.uint8)
         end = desc.out_addr + len(data)
@@ -765,8 +1003,22 @@ class CaseBuilder:
             lines.append(f"reg_delay_max {int(cfg['reg_delay_max'])}")
         if cfg.get("cmpl_hold_cycles"):
             lines.append(f"cmpl_hold_cycles {int(cfg['cmpl_hold_cycles'])}")
-        lines.append(f"max_cycles {self._max_cycles()}")
+        lines += [
+            f"time_base {self.time_base:#x}",
+            f"budget_reserve {self.budget_reserve}",
+            f"budget_rules {int(self.budget_rules)}",
+        ]
+        if self.sweep_role:
+            lines.append("time_each_job 1")
+        if getattr(self, "held_write", None):
+            lines += [f"soft_reset_held_addr {self.held_write[0]:#x}",
+                      f"soft_reset_held_value {self.held_write[1]:#x}"]
+        for key in ("min_budget_stops", "max_budget_stops"):
+            if cfg.get(key) is not None:
+                lines.append(f"{key} {int(cfg[key])}")
+        lines.append(f"max_cycles {self.max_cycles}")
         (out / "config.txt").write_text("\n".join(lines) + "\n")
+        (out / "expect_jobs.txt").write_text("\n".join(self.job_lines) + "\n")
 
         # Extra simulator arguments, read by the Makefile
         sim_args = out / "sim_args"
@@ -781,12 +1033,12 @@ class CaseBuilder:
             with open(out / "descriptors.hex", "w") as f:
                 for job in self.main:
                     addr = self.desc_base + DESC_BYTES * (job.ring % self.desc_size)
-                    f.write(f"{addr:016x} {beat_hex(job.desc.pack())}\n")
+                    f.write(f"{addr:016x} {beat_hex(self._descriptor_bytes(job))}\n")
         for name, jobs in (("host_init.hex", [] if self.refill else self.main),
                            ("host_after_reset.hex", self.after)):
             ring = ByteMemory()
             for job in jobs:
-                ring.write(self.desc_base + DESC_BYTES * (job.ring % self.desc_size), job.desc.pack())
+                ring.write(self.desc_base + DESC_BYTES * (job.ring % self.desc_size), self._descriptor_bytes(job))
             if jobs or name == "host_init.hex":
                 _write_memory(out / name, ring, with_mask=False)
         _write_memory(out / "harq_init.hex", self.harq_init, with_mask=False)

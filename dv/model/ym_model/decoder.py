@@ -18,6 +18,9 @@ class DecodeResult:
     iters: int
     passed: bool
     verdicts: list = field(default_factory=list)
+    history: list = field(default_factory=list)     # (bits, crc_ok) after each iteration
+    pre_run: int = 0                                # pre-iterations that ran without passing
+    full_iters: int = 0                             # 0 when a pre-iteration passed
 
 
 class _Row:
@@ -124,19 +127,25 @@ class BlockDecoder:
         full = tables.layer_order(self.bg, active_ext, self.order_source)
         core = [r for r in full if r < tables.CORE_ROWS]
         verdicts = []
+        history = []
         iters = 0
+        pre_run = 0
         bits = self.hard_bits(state["app"])
         if early_term and kernel_final and pre_iter:
             for _ in range(pre_iter):
                 passed, bits, crc_ok = self._iteration(core, state)
                 iters += 1
                 verdicts.append(passed)
+                history.append((bits, crc_ok))
                 if passed:
-                    return DecodeResult(bits, crc_ok, iters, True, verdicts)
+                    return DecodeResult(bits, crc_ok, iters, True, verdicts, history, pre_run, 0)
+                pre_run += 1
         for _ in range(max_iter):
             passed, bits, crc_ok = self._iteration(full, state)
             iters += 1
             verdicts.append(passed)
+            history.append((bits, crc_ok))
             if early_term and passed:
-                return DecodeResult(bits, crc_ok, iters, True, verdicts)
-        return DecodeResult(bits, crc.check(bits, self.crc_kind), iters, verdicts[-1], verdicts)
+                return DecodeResult(bits, crc_ok, iters, True, verdicts, history, pre_run, iters - pre_run)
+        return DecodeResult(bits, crc.check(bits, self.crc_kind), iters, verdicts[-1], verdicts, history,
+                            pre_run, iters - pre_run)

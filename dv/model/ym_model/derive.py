@@ -127,6 +127,8 @@ def derive(desc, z_max=tables.ZC_LIMIT, compand_build=True):
         errors.append("compand")
     if desc.lbrm and desc.tbs_lbrm == 0:
         errors.append("tbs_lbrm")
+    if desc.budget_en and not 1 <= desc.min_iter <= desc.max_iter:
+        errors.append("min_iter")
     if desc.qm in (1, 2, 4, 6, 8) and 1 <= desc.nl <= 4:
         if desc.g == 0 or desc.g % (desc.qm * desc.nl):
             errors.append("g")

@@ -32,6 +32,11 @@ class Descriptor:
     out_addr: int = 0
     harq_addr: int = 0
     cookie: int = 0
+    deadline: int = 0
+    budget_en: int = 0
+    slot: int = 0
+    min_iter: int = 0
+    slot_blocks_after: int = 0
 
     @property
     def bg(self):
@@ -53,9 +58,13 @@ class Descriptor:
         raw[8:12] = (self.tbs & 0xFFFFFF).to_bytes(4, "little")
         raw[12:16] = (self.g & 0xFFFFFFFF).to_bytes(4, "little")
         raw[16:20] = (self.tbs_lbrm & 0xFFFFFFFF).to_bytes(4, "little")
+        raw[20:24] = (self.deadline & 0xFFFFFFFF).to_bytes(4, "little")
         raw[24:32] = (self.out_addr & (2**64 - 1)).to_bytes(8, "little")
         raw[32:40] = (self.harq_addr & (2**64 - 1)).to_bytes(8, "little")
         raw[40:48] = (self.cookie & (2**64 - 1)).to_bytes(8, "little")
+        raw[48] = (self.budget_en & 1) | ((self.slot & 0xF) << 4)
+        raw[49] = self.min_iter & 0x3F
+        raw[50:52] = (self.slot_blocks_after & 0xFFF).to_bytes(2, "little")
         return bytes(raw)
 
     @classmethod
@@ -79,6 +88,11 @@ class Descriptor:
         desc.out_addr = int.from_bytes(raw[24:32], "little")
         desc.harq_addr = int.from_bytes(raw[32:40], "little")
         desc.cookie = int.from_bytes(raw[40:48], "little")
+        desc.deadline = int.from_bytes(raw[20:24], "little")
+        desc.budget_en = raw[48] & 1
+        desc.slot = (raw[48] >> 4) & 0xF
+        desc.min_iter = raw[49] & 0x3F
+        desc.slot_blocks_after = int.from_bytes(raw[50:52], "little") & 0xFFF
         return desc
 
     def copy(self, **changes):

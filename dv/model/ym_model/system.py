@@ -13,7 +13,9 @@ from .ratematch import rate_recover, scale_llrs
 
 CH_MAX = 31
 CMPL_BYTES = 256
-FLAG_DESC_ERR, FLAG_LEN_ERR, FLAG_HARQ_ERR, FLAG_OUT_ERR, FLAG_TB_CRC_OK, FLAG_ALL_CB_OK = range(6)
+FLAG_DESC_ERR, FLAG_LEN_ERR, FLAG_HARQ_ERR, FLAG_OUT_ERR, FLAG_TB_CRC_OK, FLAG_ALL_CB_OK, FLAG_DEADLINE_MISS = range(7)
+END_TIME_BYTE = 16
+STOP_BYTE = 224
 
 
 @dataclass
@@ -26,6 +28,10 @@ class BlockOutcome:
     stored_map: int
     active_ext: list
     bits: np.ndarray
+    history: list = field(default_factory=list)
+    verdicts: list = field(default_factory=list)
+    pre_run: int = 0
+    full_iters: int = 0
 
 
 @dataclass
@@ -73,16 +79,27 @@ def active_rows(bg, bitmap):
             if bitmap >> tables.ext_cb_column(bg, r) & 1]
 
 
-def completion_entry(desc, flags, blocks):
+def completion_entry(desc, flags, blocks, end_time=0, stops=()):
+    """256-byte entry; blocks need crc_ok and iters, stops lists the budget-stopped blocks."""
     raw = bytearray(CMPL_BYTES)
     raw[0:2] = (desc.tag & 0xFFFF).to_bytes(2, "little")
     raw[2] = flags
     raw[3] = len(blocks) & 0xFF
     raw[4:6] = (sum(b.iters for b in blocks) & 0xFFFF).to_bytes(2, "little")
     raw[8:16] = (desc.cookie & (2**64 - 1)).to_bytes(8, "little")
+    raw[END_TIME_BYTE:END_TIME_BYTE + 4] = (end_time & 0xFFFFFFFF).to_bytes(4, "little")
     for r, block in enumerate(blocks):
         raw[64 + r] = (int(block.crc_ok) << 7) | (block.iters & 0x7F)
+    for r in stops:
+        raw[STOP_BYTE + r // 8] |= 1 << (r % 8)
     return bytes(raw)
+
+
+def transport_bits(p, block_bits):
+    """The A + L bits of the transport block from the decoded bits of its blocks."""
+    if p.C == 1:
+        return block_bits[0][:p.A + p.L]
+    return np.concatenate([bits[:p.Kp - 24] for bits in block_bits])
 
 
 class Subsystem:
@@ -141,7 +158,8 @@ class Subsystem:
             final = p.kernel_final(r)
             result = decoder.decode(ch, active, desc.early_term, desc.max_iter, desc.pre_iter, final)
             job.blocks.append(BlockOutcome(result.crc_ok, result.iters, E, final, rx_map,
-                                           stored_map, active, result.bits))
+                                           stored_map, active, result.bits, result.history,
+                                           result.verdicts, result.pre_run, result.full_iters))
         if transfer:
             transfer.finish()
             job.harq_writes = transfer.writes
@@ -149,10 +167,7 @@ class Subsystem:
                 job.flags |= 1 << FLAG_HARQ_ERR
 
         # Transport-block assembly
-        if p.C == 1:
-            tb_bits = job.blocks[0].bits[:p.A + p.L]
-        else:
-            tb_bits = np.concatenate([b.bits[:p.Kp - 24] for b in job.blocks])
+        tb_bits = transport_bits(p, [b.bits for b in job.blocks])
         job.tb_crc_ok = crc.check(tb_bits, "24A" if p.tb_crc24 else "16")
         job.out_bytes = np.packbits(tb_bits[:p.A]).tobytes()
         if job.tb_crc_ok:
