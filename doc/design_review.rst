@@ -6,7 +6,10 @@ part in it and saw only the requirements and the architecture. Each row is
 a fault that was shown with a concrete case, and the architecture and the
 interface specification contain its fix. Rows DR-12 to DR-14 come from a
 second review of the plan against the requirements, done the same way, and
-rows DR-15 to DR-17 from the review of the second decoder core. Each
+rows DR-15 to DR-17 from the review of the second decoder core, rows
+DR-18 to DR-22 from the review of the iteration budget, and rows DR-23 and
+DR-24 from faults that the budget's tests and bound search showed while it
+was built. Each
 test name is a result of ``make test`` unless another target is named.
 
 .. list-table::
@@ -202,4 +205,95 @@ test name is a result of ``make test`` unless another target is named.
        miss is fixed in the front end, not by relaxing the target.
      - ``top-throughput`` (two cores, at most 352 cycles per block) and
        ``top-allout-throughput`` (one core, at most 704) in make test
+     - yes, passes
+   * - DR-18
+     - One core, one slot of 32 one-block transport blocks, ``min_iter`` 2,
+       ``max_iter`` 6, ``BUDGET_RESERVE`` one block's time u at
+       ``min_iter`` and a deadline 64 u ahead. A count of the blocks already
+       derived holds only the few in the pipeline, so blocks 0 to 19 run six
+       iterations and end at 60 u, and the last 12 end at 72 u, past the
+       deadline.
+     - High
+     - Every descriptor carries ``slot_blocks_after``, every code block
+       blocks_after = C - 1 - r + ``slot_blocks_after``, and ym_budget
+       stores the dispatched block's blocks_after as its slot's waiting
+       count.
+     - ``top-budget_overload_one_block`` and its all-out run
+     - yes, passes
+   * - DR-19
+     - Two cores. Core 1 holds a passed block in its snapshot while core 0
+       runs an older block to ``max_iter``, so a measured iteration of core
+       1's next block takes about 2,700 cycles instead of 350 and the block
+       stops after one iteration, while one core gives it three. At the first
+       boundary nothing of the block has been measured yet, and the formula
+       left out the age of the comparison and the last layer's writes.
+     - High
+     - T_iter is a bound computed at dispatch from the block's own rows and
+       the stall table ``ITER_STALL``. T_TAIL covers the age of the
+       comparison, the last writes, the verdict and the hand-over.
+     - ``unit-ym_dec`` and ``unit-ym_dec_dual`` (bound against measured
+       iteration), ``top-budget_sweep``, ``top-budget_early_start``,
+       ``top-budget_held_output`` with the rule checks, in both builds
+     - yes, passes
+   * - DR-20
+     - Two cores, one block of the slot waiting, ``BUDGET_RESERVE`` 210. A
+       reserve of 105 lets both cores end their last iterations as late as
+       D - 133, and the waiting block then ends up to 77 cycles late.
+     - Medium
+     - The reserve is ceil(W / ``DEC_CORES``) times ``BUDGET_RESERVE``, by
+       an add and a shift.
+     - ``top-budget_overload_multi`` (odd number of blocks) in both builds,
+       ``unit-ym_budget``
+     - yes, passes
+   * - DR-21
+     - A fault that stops blocks too soon (the shift dropped, T_iter
+       doubled, a lost count update) still meets every deadline, still stops
+       some blocks, and the bits still match a model run at the design's own
+       counts.
+     - Medium
+     - The testbench checks the rule from the specification's constants and
+       the case's own slot plan: a block that ran more than ``min_iter``
+       ends by its deadline plus G, a budget-stopped block ends less than
+       T_iter + T_TAIL + R + G before it, and a deadline sweep gives
+       iteration counts that never decrease.
+     - Rule checks in every budget case, ``top-budget_sweep``, mutants
+       drawn over the budget lines (make mutants)
+     - yes, passes
+   * - DR-22
+     - Two cores. A one-block transport block X with a near deadline decodes
+       on core 1 and would stamp its end at t0 + 700 at decode end, but it
+       waits behind an older block without budget that runs until
+       t0 + 7,100. Its completion reports no deadline_miss, while one core
+       reports one.
+     - Medium
+     - The end time is the ``TIME`` at which ym_out accepts the block's last
+       column, and deadline_miss and the transport block's end time come
+       from it.
+     - ``top-budget_held_output`` and its all-out run
+     - yes, passes
+   * - DR-23
+     - One stall count per row, taken as the worst case over every pruning,
+       gives T_iter = 465 cycles for BG1 with every row active (334
+       measured) and 127 for the core rows and row 4 (84 measured), so the
+       budget stops blocks an iteration early. The stall of a row depends on
+       whether the row just before it runs.
+     - Medium
+     - Three tables per schedule: the first core row by the last active row
+       of the iteration, every other row by whether the position before it
+       is active. The generator proves the bound over every reachable
+       pipeline state and fits it to within 10 percent.
+     - ``unit-ym_dec`` (84 against 84, 335 against 334) and
+       ``unit-ym_dec_dual`` (88 against 84, 325 against 309), the
+       generator's check in ``pytest rtl/gen``
+     - yes, passes
+   * - DR-24
+     - One core, two one-block transport blocks of one slot, the first with
+       ``slot_blocks_after`` 1. The second block is dispatched into the
+       scheduler's holding register while the first decodes, the count drops
+       to 0, the first block loses its reserve and runs to ``max_iter``, and
+       the second ends 259 cycles late.
+     - High
+     - The waiting count is set when a core starts a block, not when the
+       channel buffer dispatches it.
+     - ``top-allout-budget_slot_reuse``, ``top-allout-budget_overload_one_block``
      - yes, passes

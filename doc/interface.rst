@@ -206,8 +206,8 @@ Every response is OKAY.
 Offset     Name                     Access  Reset         Description
 =========  =======================  ======  ============  =============================
 0x000      ``ID``                   RO      0x594D4C44    Block identifier ("YMLD").
-0x004      ``VERSION``              RO      0x00010001    Major 1 in bits 31:16, minor
-                                                          1 in bits 15:0.
+0x004      ``VERSION``              RO      0x00010002    Major 1 in bits 31:16, minor
+                                                          2 in bits 15:0.
 0x008      ``BUILD``                RO      build         Build parameters.
 0x010      ``CONTROL``              RW      0             Enable and soft reset.
 0x014      ``STATUS``               RO      0             Activity and sticky errors.
@@ -239,6 +239,17 @@ Offset     Name                     Access  Reset         Description
 0x0A0      ``PERF_CORE_BLOCKS0``    WC      0             Code blocks decoded by core 0.
 0x0A4      ``PERF_CORE_BLOCKS1``    WC      0             Code blocks decoded by core 1.
                                                           Reads 0 with one core.
+0x0B0      ``TIME``                 RW      0             Free-running cycle counter.
+0x0B4      ``BUDGET_RESERVE``       RW      0             Cycles kept for each waiting
+                                                          code block of a slot.
+0x0B8      ``PERF_BUDGET_STOPS``    WC      0             Code blocks stopped by the
+                                                          iteration budget.
+0x0BC      ``ERR_DEADLINE``         WC      0             Completions with
+                                                          deadline_miss.
+0x0C0      ``ITER_CYCLES0``         RO      0             Length of the last full
+                                                          iteration of core 0.
+0x0C4      ``ITER_CYCLES1``         RO      0             Same for core 1. Reads 0
+                                                          with one core.
 =========  =======================  ======  ============  =============================
 
 RO registers ignore writes. A write with some strobes low changes only the
@@ -302,8 +313,30 @@ Register           Bits     Field               Access  Description
                                                         a read error.
 ``IRQ_STATUS``     3        ``CMPL_WRITE_ERR``  W1C     A completion write had an
                                                         error response.
-``IRQ_ENABLE``     3:0      ``ENABLE``          RW      One enable per cause, same
+``IRQ_STATUS``     4        ``DEADLINE``        W1C     ``CMPL_PROD`` advanced past
+                                                        a completion with
+                                                        deadline_miss.
+``IRQ_ENABLE``     4:0      ``ENABLE``          RW      One enable per cause, same
                                                         bit positions.
+``TIME``           31:0     ``TIME``            RW      Increments by one in every
+                                                        cycle and wraps from
+                                                        0xFFFFFFFF to 0. A write
+                                                        loads the merged value,
+                                                        which the next cycle
+                                                        reads; the count goes on
+                                                        from it. Reset only by
+                                                        ``i_rst_n``.
+``BUDGET_RESERVE`` 15:0     ``CYCLES``          RW      See Iteration budget.
+``ITER_CYCLES0``   15:0     ``CYCLES``          RO      Cycles from the first issue
+                                                        of the core's most recent
+                                                        full iteration that was
+                                                        followed by another
+                                                        iteration of the same block
+                                                        to the first issue of that
+                                                        next iteration, saturating
+                                                        at 0xFFFF. Status only,
+                                                        never used by the budget.
+                                                        Kept by a soft reset.
 =================  =======  ==================  ======  ===========================
 
 A write of ``DESC_PROD`` or ``CMPL_CONS`` with a value not below the ring's
@@ -338,6 +371,9 @@ Counter                 Increments by one
 ``PERF_CORE_BLOCKS0``   when core 0 hands the result of a code block to the output unit
 ``PERF_CORE_BLOCKS1``   when core 1 hands the result of a code block to the output unit
 ``PERF_BUSY``           in every cycle with ``STATUS.BUSY`` set
+``PERF_BUDGET_STOPS``   when the per-block status of a code block with its budget-stop bit set
+                        reaches the completion logic
+``ERR_DEADLINE``        when ``CMPL_PROD`` advances past a completion with deadline_miss
 ======================  =====================================================================
 
 ``ERR_WRITE`` counts a transport block once however many of its output
@@ -376,40 +412,52 @@ Descriptor
 
 A descriptor is 64 bytes with little-endian fields.
 
-=========  ======  ===============  =============================================
-Byte       Bits    Field            Meaning
-=========  ======  ===============  =============================================
-0-1        15:0    ``tag``          Must equal TUSER of the LLR packet.
-2          0       ``bg2``          0 for base graph 1, 1 for base graph 2.
-2          1       ``ndi``          New-data indicator.
-2          2       ``harq_flush``   The stored buffer counts as empty. Set it for
-                                    every first transmission.
-2          3       ``harq_en``      0 means no HARQ traffic for this job.
-2          4       ``compand``      5-bit HARQ storage. Legal only when
-                                    ``HARQ_COMPAND`` is 1.
-2          5       ``early_term``   Early termination.
-2          6       ``offset_ms``    0 for normalized (0.75) min-sum, 1 for offset
-                                    min-sum.
-2          7       ``lbrm``         Limited-buffer rate matching.
-3          3:0     ``qm``           Modulation order, 1, 2, 4, 6 or 8.
-3          6:4     ``nl``           Layers, 1 to 4.
-4          1:0     ``rv``           Redundancy version.
-4          5:4     ``pre_iter``     Kernel pre-iterations, 0 to 2.
-5          5:0     ``max_iter``     Maximum iterations, 1 to 63.
-6          3:0     ``ms_offset``    Beta of offset min-sum.
-7          7:0     ``llr_scale``    Unsigned LLR scale, 32 means 1.0.
-8-11       23:0    ``tbs``          A, transport-block size in bits.
-12-15      31:0    ``g``            G, LLRs of the transport block.
-16-19      31:0    ``tbs_lbrm``     TBS_LBRM for Ncb.
-24-31      63:0    ``out_addr``     Output address, 64-byte aligned.
-32-39      63:0    ``harq_addr``    HARQ buffer address, 64-byte aligned when
-                                    ``harq_en`` is set.
-40-47      63:0    ``cookie``       Returned in the completion.
-=========  ======  ===============  =============================================
+=========  ======  ======================  =============================================
+Byte       Bits    Field                   Meaning
+=========  ======  ======================  =============================================
+0-1        15:0    ``tag``                 Must equal TUSER of the LLR packet.
+2          0       ``bg2``                 0 for base graph 1, 1 for base graph 2.
+2          1       ``ndi``                 New-data indicator.
+2          2       ``harq_flush``          The stored buffer counts as empty. Set it for
+                                           every first transmission.
+2          3       ``harq_en``             0 means no HARQ traffic for this job.
+2          4       ``compand``             5-bit HARQ storage. Legal only when
+                                           ``HARQ_COMPAND`` is 1.
+2          5       ``early_term``          Early termination.
+2          6       ``offset_ms``           0 for normalized (0.75) min-sum, 1 for offset
+                                           min-sum.
+2          7       ``lbrm``                Limited-buffer rate matching.
+3          3:0     ``qm``                  Modulation order, 1, 2, 4, 6 or 8.
+3          6:4     ``nl``                  Layers, 1 to 4.
+4          1:0     ``rv``                  Redundancy version.
+4          5:4     ``pre_iter``            Kernel pre-iterations, 0 to 2.
+5          5:0     ``max_iter``            Maximum iterations, 1 to 63.
+6          3:0     ``ms_offset``           Beta of offset min-sum.
+7          7:0     ``llr_scale``           Unsigned LLR scale, 32 means 1.0.
+8-11       23:0    ``tbs``                 A, transport-block size in bits.
+12-15      31:0    ``g``                   G, LLRs of the transport block.
+16-19      31:0    ``tbs_lbrm``            TBS_LBRM for Ncb.
+20-23      31:0    ``deadline``            Absolute ``TIME`` by which the job's code
+                                           blocks should end (see Iteration budget).
+24-31      63:0    ``out_addr``            Output address, 64-byte aligned.
+32-39      63:0    ``harq_addr``           HARQ buffer address, 64-byte aligned when
+                                           ``harq_en`` is set.
+40-47      63:0    ``cookie``              Returned in the completion.
+48         0       ``budget_en``           Iteration budget on for this job.
+48         7:4     ``slot``                Slot index, 0 to 15.
+49         5:0     ``min_iter``            Full iterations that always run, 1 to
+                                           ``max_iter``.
+50-51      11:0    ``slot_blocks_after``   Code blocks that the later descriptors of
+                                           the same slot hold.
+=========  ======  ======================  =============================================
 
-Bytes 20 to 23 and 48 to 63 are reserved, and so are the bits of bytes 3 to
-11 not listed. The block ignores them. ``harq_flush`` and ``ndi`` are
-ignored when ``harq_en`` is 0.
+Bytes 52 to 63 are reserved, and so are the bits of bytes 3 to 11, 48, 49
+and 51 not listed. The block ignores them. ``harq_flush`` and ``ndi`` are ignored when
+``harq_en`` is 0. ``deadline`` and ``min_iter`` are ignored when
+``budget_en`` is 0. ``slot`` and ``slot_blocks_after`` set the waiting
+count of the slot whatever ``budget_en`` (see Iteration budget), so a job
+without the budget that shares a slot with budgeted jobs is counted too.
+Descriptors that leave bytes 48 to 51 at 0 count in slot 0.
 
 A descriptor is illegal when any of these holds:
 
@@ -425,7 +473,8 @@ A descriptor is illegal when any of these holds:
   64-byte aligned;
 * ``compand`` set in a build with ``HARQ_COMPAND`` = 0 (whatever
   ``harq_en``);
-* ``lbrm`` set with ``tbs_lbrm`` = 0.
+* ``lbrm`` set with ``tbs_lbrm`` = 0;
+* ``budget_en`` set with ``min_iter`` 0 or above ``max_iter``.
 
 An illegal descriptor is not decoded and causes no HARQ or output traffic.
 Every value derived from it (C, K', Zc, E, k0, Ncb and the rest) is 0. Its
@@ -878,6 +927,120 @@ an older block waits until the older block has been taken by the output
 unit. The decoded bits, the iteration count and crc_ok of a block do not
 depend on the core that decodes it or on the number of cores.
 
+Iteration budget
+~~~~~~~~~~~~~~~~
+
+Under overload, for example at low SNR with a large ``max_iter``, the code
+blocks of one slot can need more decoder time than the slot allows. With
+``budget_en`` a code block stops iterating when one more full iteration,
+plus the minimum work of the slot's blocks that still wait for a core,
+would end after the job's ``deadline``. The slot's blocks then get fewer
+iterations instead of ending late. Jobs with ``budget_en`` 0 decode
+exactly as without the budget, bit for bit and cycle for cycle.
+
+Time. ``TIME`` counts cycles. A deadline is an absolute ``TIME`` value, and
+every comparison uses the signed 32-bit difference, so a deadline must lie
+less than 2^31 cycles (6.4 s) ahead, and one further back reads as past.
+Give the jobs of one slot the same deadline.
+
+Waiting count. The block keeps one count W per slot index, 0 after reset
+and after a soft reset. When a decoder core starts to decode code block r
+of a job, the count of the job's ``slot`` becomes blocks_after = C - 1 - r
++ ``slot_blocks_after``, whatever ``budget_en``. W is therefore the number
+of the slot's code blocks that no core has started, whether or not their
+descriptors have been fetched, when software sets ``slot_blocks_after`` to
+the number of code blocks of the slot's later descriptors. A block that
+waits in a core behind the block the core decodes (one core only) still
+counts as waiting. When both cores start blocks of one slot in the same
+cycle, the smaller value is kept.
+
+Reserve. The reserve of a core's current block is
+R = ceil(W / ``DEC_CORES``) times ``BUDGET_RESERVE``, with W the count of
+the block's slot. Set ``BUDGET_RESERVE`` to the cycles that one code block
+of the slot needs at its ``min_iter``.
+
+Iteration bound. When a core takes a block, it computes
+
+    T_iter = sum over the active layer positions p of (DEG[r] + STALL[r])
+
+with r the row at position p of the layer order, over the four core rows
+and the active extension rows (see Decoder), and DEG[r] the circulants of
+row r. STALL[r] is the row's stall count from three constant tables of
+``rtl/ym_bg_pkg.sv``, each with one count per row for each schedule
+(single issue, and dual issue when ``DUAL_ISSUE`` is 1) and graph:
+
+* for position 0 (the first core row), ``ITER_STALL_WRAP`` at the row of
+  the last active position of the iteration;
+* for any other position whose preceding position in the layer order is
+  active, ``ITER_STALL_NEAR``;
+* otherwise ``ITER_STALL_FAR``.
+
+The generator in ``rtl/gen`` writes the tables from a cycle-accurate model
+of the core, and its Python copy ``rtl/gen/ym_tables.py`` holds the same
+values. With them, T_iter bounds the cycles from the first issue of a full
+iteration that follows a full iteration of the same block to the first
+issue of the next one, in any pruning. Every iteration that a budget
+decision starts is such an iteration, because the decision comes after at
+least one full iteration. The first full iteration of a block can take up
+to 15 cycles more, because the pipeline then still holds the previous
+block or the pre-iterations. T_iter never depends on
+waits outside the core (a side that is still loading or a result that the
+output unit has not yet taken). A single count per row cannot bound every
+pruning within 10 percent, because a row's stall depends on whether the
+row just before it runs.
+
+Decision. Let n be the number of full iterations that a block with
+``budget_en`` has run (pre-iterations do not count). When n reaches
+``min_iter`` or more and n is below ``max_iter``, the core starts full
+iteration n + 1 only when the signed 32-bit value
+
+    ``deadline`` - (TIME_s + T_iter + T_TAIL + R_s)
+
+is 0 or more, where TIME_s and R_s are ``TIME`` and the reserve at most
+AGE = 8 cycles before the decision. The scheduler decides when it has
+generated the last circulant of iteration n, up to about 15 cycles before
+the first circulant of iteration n + 1 would issue, and T_TAIL covers that
+gap. Otherwise the block ends as if ``max_iter`` were reached: its
+result is the hard decision of its last iteration, and its iteration
+count is the iterations it ran. The check never adds a cycle between two
+iterations. Pre-iterations are never cut. A block whose deadline has
+already passed when it is taken runs exactly ``min_iter`` full iterations
+after its pre-iterations, or fewer when early termination ends it. A
+block with ``min_iter`` equal to ``max_iter`` is never stopped by the
+budget.
+
+Budget-stop bit. A block's budget-stop bit is 1 when the budget ended it
+and the verdict of its last iteration did not pass.
+
+Constants. T_TAIL = 160 cycles covers the age of the comparison, the writes
+of the last layer, the CRC verdict and the hand-over of the block to the
+output unit when no older block waits. G is the wait of a block for older
+blocks of the other core at the output unit: G = 96 cycles with two cores
+and G = 32 with one. When the host accepts every output write at once and
+no older block of a job without ``budget_en`` or with a later deadline is
+still being decoded:
+
+* a block that ran more than ``min_iter`` full iterations ends no later
+  than ``deadline`` + G, and with one core no later than
+  ``deadline`` - R + G, with R the reserve for the block's own
+  blocks_after (ceil(blocks_after / ``DEC_CORES``) times
+  ``BUDGET_RESERVE``);
+* a block with its budget-stop bit set ends less than
+  T_iter + T_TAIL + R + G before its deadline.
+
+End time and completion. Each block's end time is the ``TIME`` at which
+the output unit accepts its last column, so it includes any wait for an
+older block of the other core. The completion entry carries the latest
+end time among the job's blocks, deadline_miss and the budget-stop bits
+(see Completion entry).
+
+Latency to the completion. When the host accepts every write at once and
+answers each burst within L_host cycles, and the HARQ memory within
+L_harq, the write response of the completion comes at most
+256 + N + 2 L_host cycles after the job's end time, plus 3 L_harq when
+``harq_en`` is set, with N the output beats of the job. The testbench
+checks this bound in every case without backpressure.
+
 Decoded output
 --------------
 
@@ -907,16 +1070,27 @@ Byte         Bits    Content
 2            3       out_err, an output write had an error response (``CST_OUT_ERR``)
 2            4       tb_crc_ok (``CST_TB_CRC_OK``)
 2            5       every block's crc_ok (``CST_ALL_CB_OK``)
+2            6       deadline_miss (``CST_DEADLINE_MISS``): the job has ``budget_en``
+                     and some block's end time is after ``deadline``
 3            7:0     C, 0 on desc_err
 4-5          15:0    Sum of the blocks' iteration counts
 8-15         63:0    cookie
+16-19        31:0    End time: the latest end time among the blocks (that of block
+                     C - 1), for every job with C > 0, whatever ``budget_en``
 64 + r       7       crc_ok of block r, for r < C
 64 + r       6:0     Iteration count of block r, for r < C
+224 + r/8    r mod 8 Budget-stop bit of block r, for r < C (r/8 rounded down)
 ===========  ======  ==============================================================
 
-Every other byte is 0, including bits 7:6 of byte 2 and the bytes 64 + r
-of blocks r >= C. A completion with desc_err has only the tag, bit 0 of
-byte 2 and the cookie set, so its C and iteration sum are 0.
+Every other byte is 0, including bit 7 of byte 2, the bytes 64 + r of
+blocks r >= C and the budget-stop bits of blocks r >= C. A completion with
+desc_err has only the tag, bit 0 of byte 2 and the cookie set, so its C,
+iteration sum and end time are 0.
+
+The end time of a block is the ``TIME`` value in the cycle in which the
+output unit accepts the block's last decoded column. A block is late when
+its job has ``budget_en`` and the signed 32-bit difference end time minus
+``deadline`` is above 0.
 
 Errors
 ------
@@ -996,7 +1170,8 @@ halt) and ``STATUS.CMPL_WRITE_ERR`` to their reset values and clears
 packet cut by the soft reset is dropped up to its TLAST afterwards, without
 waiting for a descriptor and without counting in ``ERR_TAG``. The soft reset
 keeps ``CONTROL.ENABLE``, the ring bases and sizes, ``IRQ_ENABLE``,
-``IRQ_STATUS`` and every counter.
+``IRQ_STATUS``, every counter, ``TIME`` (which keeps counting) and
+``BUDGET_RESERVE``, and it clears the waiting count of every slot.
 
 Jobs in flight at a soft reset get no completion and no further output or
 HARQ writes. A HARQ buffer whose write-back was cut between write 2 and
@@ -1052,6 +1227,14 @@ Concurrent requests
      - The order is free unless they name the same buffer.
    * - Both decoder cores finish a code block in the same cycle, or the later block finishes first
      - The output unit takes the older block first. The other core holds its result until then, so output writes and completions stay in descriptor order.
+   * - ``TIME`` write in any cycle
+     - The written value replaces the count of that cycle, and the next cycle reads it. Deadline comparisons and end-time stamps then use the new time base.
+   * - Both cores take a code block of the same slot in one cycle
+     - The waiting count of the slot takes the smaller blocks_after of the two.
+   * - ``BUDGET_RESERVE`` write while blocks are being decoded
+     - The reserve follows the new value within AGE cycles, and a decision in between uses either value.
+   * - Soft reset while budgeted blocks are waiting or being decoded
+     - The waiting counts are cleared with the data path. ``TIME`` keeps counting and ``BUDGET_RESERVE`` is kept.
 
 Performance
 -----------

@@ -136,6 +136,42 @@ block's last column, while the other core waits with its result. The head
 core depends on no other core, so ym_out always makes progress, and code
 blocks, completions and the transport-block CRC stay in descriptor order.
 
+Iteration budget
+----------------
+
+ym_budget is shared by the cores. It holds ``TIME``, a 32-bit counter that
+only ``i_rst_n`` resets and that a register write loads, and one waiting
+count per slot index. When a core's scheduler starts a block, the count of
+the block's slot takes the block's blocks_after, which ym_cb_gen formed as
+C - 1 - r + ``slot_blocks_after``. The report comes at the start and not
+at the dispatch, because with one core the dispatched block waits in the
+scheduler's holding register and must still count as waiting. Each core
+reports the slot of the block its scheduler runs, and ym_budget returns
+that core's reserve,
+ceil(W / ``DEC_CORES``) times ``BUDGET_RESERVE``, from a registered add and
+shift, a registered multiply and a registered product. A soft reset clears
+the counts and leaves ``TIME`` counting.
+
+ym_sched computes T_iter when it takes a block, from the active-row map and
+the tables ``ROW_DEG``, ``ITER_STALL_WRAP``, ``ITER_STALL_NEAR`` and
+``ITER_STALL_FAR``, over a few pipeline stages that
+finish long before the first full iteration ends. For the block it runs it
+evaluates deadline - (TIME + T_iter + T_TAIL + reserve) in every cycle, with
+registered operands, a carry-save tree and one carry-propagate add, and
+registers the sign. The generator reads that bit when it would start the
+next full iteration. A stop ends the block at that step, exactly as the
+iteration limit does, so the check adds no cycle. Because the layer-queue
+entry of the iteration's last layer can already be in ym_term, the stop
+reaches ym_term per block tag together with its iteration number, and
+ym_term treats the matching iteration end as the last one. ym_term sets the
+result's budget-stop bit when the verdict of that iteration fails.
+
+ym_out stamps ``TIME`` when it takes a block's last column, compares it
+with the deadline in the next cycle and passes the end time, the late bit
+and the budget-stop bit to the completion logic with the block's status.
+ym_cmpl ORs the late bits into deadline_miss, keeps the last block's end
+time and collects the budget-stop bits in bytes 224 to 242 of the entry.
+
 Decoder
 -------
 

@@ -1,4 +1,4 @@
-# Yuma-LDPC 1.1
+# Yuma-LDPC 1.2
 
 Yuma-LDPC is a 5G NR uplink shared-channel LDPC decoding subsystem in
 SystemVerilog. It takes descriptors from a ring in host memory and the LLRs of
@@ -51,12 +51,21 @@ Each ym_dec holds ym_sched, ym_app, ym_cnu, ym_shift and ym_term.
   dispatch order, so output writes and completions stay in descriptor order
   whichever core finishes first. The `BUILD` register reports the core
   count, and each core has a decoded-block counter.
+- Deadline-aware iteration budget per slot (`budget_en` in the descriptor).
+  A free-running `TIME` counter, one waiting count per slot index kept by
+  ym_budget, and a reserve of ceil(W / `DEC_CORES`) times `BUDGET_RESERVE`.
+  At each iteration boundary after `min_iter` full iterations, a core stops
+  a block when TIME + T_iter + T_TAIL + reserve would pass the job's
+  deadline. T_iter is a bound computed at the block's start from its active
+  rows and generated stall tables. The completion entry reports a
+  budget-stop bit per block, deadline_miss and the transport block's end
+  time, and counters and an interrupt cause report stops and misses.
 - Transport-block assembly with CRC24A or CRC16, AXI4 write-out that never
   crosses 4 KB.
 
 The default build has two cores, dual issue and companded HARQ storage. The
 all-out build (`DEC_CORES=1 DUAL_ISSUE=0 HARQ_COMPAND=0`) has one core and
-neither feature. This is release 1.1 (`VERSION` register 0x0001_0001). The interface is
+neither feature. This is release 1.2 (`VERSION` register 0x0001_0002). The interface is
 specified in `doc/interface.rst`, the register header is `sw/ym_regs.h`, and
 the design review table is `doc/design_review.rst`.
 
@@ -71,7 +80,7 @@ simulation and equivalence tools are in `tools/` (see `tools/README.rst`).
 | `make lint` | Verible formatting of every SystemVerilog file, Verilator `-Wall` and slang on the default and the all-out build | yes |
 | `make elab` | structural elaboration of the default and the all-out build: no latch, loop, undriven or multiply driven net | yes |
 | `make formal` | SymbiYosys proofs at `Z_MAX` 16 (`formal/README.rst`) | yes |
-| `make mutants` | the 34 planted faults of `dv/mutants/mutants.tsv`, each against its test | yes |
+| `make mutants` | the 42 planted faults of `dv/mutants/mutants.tsv`, each against its test | yes |
 | `make test` | reference-model tests, unit testbenches, and every top-level case of `dv/tests/cases/` against the reference model from a random start state, in the default build (`top-<case>`) and in the all-out build (`top-allout-<case>`) | yes |
 | `make coverage` | line and branch coverage of the RTL and the test plan's cover points in Verilator over the top-level cases, default build | yes |
 | `make model` | Murphi models of the HARQ buffer protocol (needs the `rumur` package) | no |
@@ -87,10 +96,15 @@ simulation and equivalence tools are in `tools/` (see `tools/README.rst`).
 | Cycles per block with 12 fixed iterations, two cores against one | at most 0.55 | 0.504 (508 against 1008) | `make test` (`perf-throughput_iter12`) |
 | Cycles per iteration, every BG1 extension row active, single issue | at most 355.6 | 334.0 | `make test` (`unit-ym_dec`) |
 | Cycles per iteration, every BG1 extension row active, dual issue | (no target) | 309.0 | `make test` (`unit-ym_dec_dual`) |
+| Iteration bound T_iter against the measured iteration, BG1 every row and BG1 core rows with row 4, single issue | at most 1.1 times | 335 against 334, 84 against 84 | `make test` (`unit-ym_dec`) |
+| Same, dual issue | at most 1.1 times | 325 against 309, 88 against 84 | `make test` (`unit-ym_dec_dual`) |
+| Throughput condition with `budget_en` and a distant deadline, two cores and one core | same as without, at most 352 and 704 | 322 and 504 | `make test` (`top-throughput_budget`, `top-allout-throughput_budget`) |
+| Overload, 32 one-block transport blocks of one slot, about 1.5 times the time to the deadline at `max_iter` 12 | no deadline_miss, some blocks stopped, late with the budget off | 0 misses, 20 of 32 stopped in both builds; the last job late with the budget off | `make test` (`top-budget_overload_one_block`, `top-budget_overload_off`) |
+| Overload, five two-block transport blocks in one slot | no deadline_miss, some blocks stopped | 0 misses, 6 stopped (two cores) and 5 (one core) | `make test` (`top-budget_overload_multi`) |
 | Early start: TLAST-to-completion latency saved by one pre-iteration, slow stream, BG1 Zc 256 | at least one iteration (309 cycles) | 353 cycles (585 against 232) | `make test` (`top-early_start_latency`) |
 | Early start: same, BG2 Zc 176 | at least one iteration (219 cycles) | 263 cycles (441 against 178) | `make test` (`top-early_start_latency`) |
 | Top-level cases against the reference model, both builds | all pass | 66 cases, 131 of 131 runs (one case runs in the two-core build only) | `make test` |
-| Planted faults caught | 34, at most 2 waived | 32 killed, 2 waived | `make mutants` |
+| Planted faults caught | 42, at most 2 waived | 40 killed, 2 waived | `make mutants` |
 | Line and branch coverage of the RTL, default build | 90% each | 97.9% lines, 95.3% branches | `make coverage` |
 | Cover points of the test plan | every bin hit or listed with a reason | 328 of 330 hit, 2 listed, 9 left out as unreachable | `make coverage` |
 | Formal properties at `Z_MAX` 16 | 6 | 6 proved by k-induction | `make formal` |
@@ -175,3 +189,23 @@ release before the second core, whose model and HARQ unit are unchanged.
   register read address offered while a response waits, which the register
   driver never does.
 - The HARQ burst proof takes most of the time of `make formal`.
+- The iteration bound T_iter holds for every full iteration that follows a
+  full iteration of the same block, which covers every iteration that a
+  budget decision starts. A block's first full iteration can take up to 15
+  cycles more. The generator proves the bound over every reachable pipeline
+  state between issue groups. That a wait outside the core (a side still
+  loading, a result the output unit has not taken) never lengthens a later
+  iteration is shown by 3,000 random prunings with idle gaps in
+  `pytest rtl/gen`, not proved.
+- The testbench checks the budget's end-time rules only in cases without
+  host backpressure, and for a transport block of several code blocks only
+  on its last block, because the completion holds one end time. The end
+  time itself is checked against the testbench's own view of `TIME`, within
+  about 3 cycles.
+- The overload cases are sized from T_iter, so their real overload (about
+  1.56 and 1.59 times, measured with the budget off) drifts when the
+  decoder's iteration speed changes.
+- `PERF_BUDGET_STOPS` also counts blocks of a job that a soft reset then
+  cuts, so the soft-reset cases check it only as a lower bound.
+  `ITER_CYCLES` is checked by the top-level testbench only for its reset
+  value, its upper bits and core 1 reading 0 with one core.
