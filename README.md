@@ -113,8 +113,8 @@ simulation and equivalence tools are in `tools/` (see `tools/README.rst`).
 | Soft-buffer fill and drain, E 9600 | about 310 cycles per block (budget) | 325 | `make test` (`unit-ym_ingress`) |
 | Error rate against double-precision layered BP at BLER 10%, BG1 Zc 384 rate 0.50, normalized min-sum (the mode for BG1) | at most 0.3 dB | 0.255 dB (offset 2: 0.185 dB) | `make bler` |
 | Error rate, BG2 Zc 64 rate 0.32, offset min-sum 2 (the mode for low-rate BG2) | at most 0.3 dB | 0.254 dB (normalized: 0.317 dB, a miss) | `make bler` |
-| Full-size synthesis, every unit at `Z_MAX` 384, worst setup slack at the slow corner | not negative | +19.6 ps (ym_front) to +1,035 ps, every unit met (ym_cnu, ym_chbuf and ym_out synthesized again for this release) | `make synth` |
-| Layout at `Z_MAX` 96: routed, no DRC, no negative setup (WC) or hold (BC) slack, equivalent | every block | 10 of 11 blocks pass; ym_sched routes and meets timing but its equivalence is not decided | `make pnr PNR_BLOCKS=<block>` |
+| Full-size synthesis, every unit at `Z_MAX` 384, worst setup slack at the slow corner | not negative | +9.8 ps (ym_front) to +1,035 ps, every unit met (ym_front, ym_out and the new ym_budget synthesized again for this release; ym_sched and ym_term, which gained the budget logic, hold figures from before it) | `make synth` |
+| Layout at `Z_MAX` 96: routed, no DRC, no negative setup (WC) or hold (BC) slack, equivalent | every block | 11 of 12 blocks pass; ym_sched routes and meets timing but its equivalence is not decided. ym_front, ym_out and ym_budget were laid out again for this release; the figures of ym_sched and ym_term are from before the budget logic | `make pnr PNR_BLOCKS=<block>` |
 | Reset of the two-core `Z_MAX` 96 netlist from X: every valid, ready, last and interrupt output known | pass | pass | `make resetx` |
 | `smoke_bg1` on the two-core `Z_MAX` 96 netlist, from a random start state and from X | pass | pass, pass | `make gls`, `make gls GLS_START=x` |
 
