@@ -742,6 +742,13 @@ line that no longer matches a missed bin fails the run too.
    * - ``cg_registers.cp_event.counter_write_meets_step``
      - The top-level testbench writes no counter. ``unit-ym_front`` writes a
        counter in the cycle of an increment.
+   * - ``cg_backpressure.channel_by_cycles.reg_b_x_many``
+     - The register driver raises BREADY 0 to ``delay_max`` cycles after it
+       starts a write, so a response waits 4 cycles only when its address
+       and data are accepted early and the draw is late. The budget cases
+       added register writes that change the driver's draws, and no run of
+       the present cases reaches the bin. A write response held for 4
+       cycles or more is not checked by any test.
    * - ``cg_backpressure.channel_by_cycles.reg_ar_x_many``
      - The register driver offers a read address only after the data of
        its previous read, and the slave holds ARREADY low only while a read

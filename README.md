@@ -105,8 +105,8 @@ simulation and equivalence tools are in `tools/` (see `tools/README.rst`).
 | Early start: same, BG2 Zc 176 | at least one iteration (219 cycles) | 263 cycles (441 against 178) | `make test` (`top-early_start_latency`) |
 | Top-level cases against the reference model, both builds | all pass | 66 cases, 131 of 131 runs (one case runs in the two-core build only) | `make test` |
 | Planted faults caught | 42, at most 2 waived | 40 killed, 2 waived | `make mutants` |
-| Line and branch coverage of the RTL, default build | 90% each | 97.9% lines, 95.3% branches | `make coverage` |
-| Cover points of the test plan | every bin hit or listed with a reason | 328 of 330 hit, 2 listed, 9 left out as unreachable | `make coverage` |
+| Line and branch coverage of the RTL, default build | 90% each | 98.1% lines, 95.2% branches | `make coverage` |
+| Cover points of the test plan | every bin hit or listed with a reason | 336 of 339 hit, 3 listed, 9 left out as unreachable | `make coverage` |
 | Formal properties at `Z_MAX` 16 | 6 | 6 proved by k-induction | `make formal` |
 | HARQ protocol models | no error | no error | `make model` |
 | HARQ combine rate at 120-cycle latency | about 158 cycles per block (budget) | 182.4 | `make test` (`unit-ym_harq`) |
@@ -141,8 +141,14 @@ release before the second core, whose model and HARQ unit are unchanged.
   tests of ym_top. The synthesis of the whole two-core ym_top at `Z_MAX` 96
   for the netlist tests estimates the clock missed by 149 ps, on the
   64-bit descriptor address add of the fetch unit (`issue_r` to `araddr_r`),
-  while ym_front alone meets at `Z_MAX` 384 (+19.6 ps) and its layout at
-  `Z_MAX` 96 has +311.8 ps.
+  while ym_front alone meets at `Z_MAX` 384 (+9.8 ps) and its layout at
+  `Z_MAX` 96 has +572.8 ps.
+- ym_sched and ym_term gained the budget logic (the iteration bound, the
+  deadline comparison and the stop) after their last synthesis and layout,
+  and neither has been synthesized or laid out again for this release. The
+  comparison is a registered carry-save tree with one 32-bit
+  carry-propagate add, about 1.1 ns at the slow corner against the 3.0 ns
+  period.
 - BG2 at Zc 2, 3, 5, 9 and 13 is not run through the subsystem: with a
   transport-block size that is a nonzero multiple of 8, as the descriptor
   requires, no BG2 block selects these sizes. They are left out of the
@@ -184,10 +190,12 @@ release before the second core, whose model and HARQ unit are unchanged.
   does not build the all-out testbench (an internal error on a reference to
   an enumeration constant of the channel buffer in the core cover points),
   which the simulator runs.
-- Two cover bins stay listed in the test plan with their reasons: a counter
-  write in the cycle it steps, which only `unit-ym_front` makes, and a
+- Three cover bins stay listed in the test plan with their reasons: a counter
+  write in the cycle it steps, which only `unit-ym_front` makes, a
   register read address offered while a response waits, which the register
-  driver never does.
+  driver never does, and a register write response that waits 4 cycles or
+  more for BREADY, which the driver's random delays no longer reach since
+  the budget cases changed its draws.
 - The HARQ burst proof takes most of the time of `make formal`.
 - The iteration bound T_iter holds for every full iteration that follows a
   full iteration of the same block, which covers every iteration that a
