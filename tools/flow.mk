@@ -10,13 +10,15 @@ $(SIM) sim $(SIM_FLAGS) -f $(1) --top $(2) --seed $(SIM_SEED) $(4) > $(3) 2>&1; 
   status=$$?; tail -n 3 $(3); exit $$status
 endef
 
-# Structural checks of the whole design: no latch, loop, undriven or multiply driven net.
+# Structural checks of the whole design: no latch, loop, undriven or multiply driven net,
+# and no read past the end of an array, which the tool only warns of.
 # $(call elab_run,FILELIST,MODEL_FILELIST,LOG,PARAMETERS) with PARAMETERS as NAME=VALUE words
 ELAB_TOOL ?= gatesyn
 define elab_run
 $(ELAB_TOOL) lint --top ym_top --rules chip --no-latches \
   $(foreach m,$(shell cat $(2)),--ours $(m)) $(foreach p,$(4),-G $(p)) -f $(1) > $(3) 2>&1; \
-  status=$$?; tail -n 5 $(3); exit $$status
+  status=$$?; tail -n 5 $(3); \
+  $(PYTHON) tools/elab_log.py $(3) || status=1; exit $$status
 endef
 
 # Start the design from a random state of every variable: $(call sim_random_state,MODULE)

@@ -65,6 +65,9 @@ case $mode in
         notes="$notes $key:$(awk -v k="$key" '$1 == "signoff" && $2 == k {print $3}' "$dir/signoff.log")"
       done
     fi
+    if [ -f "$dir/eq/tables.result" ]; then
+      notes="$notes tables:$(sed -nE 's/^tables: ([0-9]+) of ([0-9]+) pass/\1\/\2/p' "$dir/eq/tables.result")"
+    fi
     runtime=$(sed -nE 's/^layout: ([0-9.]+) s.*/\1/p' "$dir/layout.log" 2>/dev/null)
     eq_runtime=$(sed -nE 's/^eqcheck: ([0-9.]+) s.*/\1/p' "$dir/eq/eqcheck.log" 2>/dev/null)
     echo "pnr $verdict $top$notes layout_s:${runtime:-none} eqcheck_s:${eq_runtime:-none}"

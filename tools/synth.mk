@@ -10,7 +10,7 @@ SYN_THREADS ?= $(shell nproc)
 # Full-size synthesis of each unit in turn, because ym_top at Z_MAX 384 does not fit
 # the memory of a shared build machine; SYN_TOPS=ym_top synthesizes the whole top
 SYN_UNITS := ym_sched ym_shift ym_cnu ym_app ym_term ym_crc_wide \
-  ym_front ym_ingress ym_rrec ym_harq ym_chbuf ym_out ym_budget
+  ym_front ym_ingress ym_rrec ym_harq ym_chbuf ym_out ym_budget ym_soft ym_drain
 SYN_TOPS ?= $(SYN_UNITS)
 SYN_Z_MAX ?= 384
 SYN_PARAMS ?=
@@ -22,12 +22,13 @@ SYN_UNIT_PARAMS_ym_cnu := Z_MAX=$(SYN_Z_MAX) NUM_SLOTS=4 DUAL_ISSUE=1
 SYN_UNIT_PARAMS_ym_chbuf := Z_MAX=$(SYN_Z_MAX) DEC_CORES=2
 SYN_UNIT_PARAMS_ym_out := Z_MAX=$(SYN_Z_MAX) DEC_CORES=2
 SYN_UNIT_PARAMS_ym_budget := DEC_CORES=2
+SYN_UNIT_PARAMS_ym_soft := Z_MAX=$(SYN_Z_MAX) DEC_CORES=2
 syn_params = $(if $(filter undefined,$(origin SYN_UNIT_PARAMS_$(1))),Z_MAX=$(SYN_Z_MAX),$(SYN_UNIT_PARAMS_$(1))) $(SYN_PARAMS)
 
 # Layout at the reduced size one unit at a time, the decoder's units apart and
 # the host write arbiter as the top level's own logic
 PNR_BLOCKS ?= ym_front ym_ingress ym_rrec ym_harq ym_chbuf ym_sched ym_app ym_cnu ym_term ym_out \
-  ym_host_wr_arb ym_budget
+  ym_host_wr_arb ym_budget ym_soft ym_drain
 PNR_Z_MAX ?= 96
 PNR_PARAMS ?=
 
@@ -38,12 +39,16 @@ PNR_BLOCK_PARAMS_ym_cnu = Z_MAX=$(PNR_Z_MAX) NUM_SLOTS=4 DUAL_ISSUE=1
 PNR_BLOCK_PARAMS_ym_chbuf = Z_MAX=$(PNR_Z_MAX) DEC_CORES=2
 PNR_BLOCK_PARAMS_ym_out = Z_MAX=$(PNR_Z_MAX) DEC_CORES=2
 PNR_BLOCK_PARAMS_ym_budget = DEC_CORES=2
+PNR_BLOCK_PARAMS_ym_soft = Z_MAX=$(PNR_Z_MAX) DEC_CORES=2
 PNR_BLOCK_PARAMS_ym_host_wr_arb =
 pnr_params = $(if $(filter undefined,$(origin PNR_BLOCK_PARAMS_$(1))),Z_MAX=$(PNR_Z_MAX),$(PNR_BLOCK_PARAMS_$(1))) $(PNR_PARAMS)
 PNR_TIMEOUT ?= 7200
 EQ_TIMEOUT ?= 3600
-# Blocks whose tables the equivalence checker cannot decide, proved with the open tools
-EQ_OPEN_BLOCKS ?= ym_sched
+# Tables that a block keeps as modules of their own through synthesis and
+# layout. The block is proved with them as black boxes, and each table is
+# simulated against its RTL at every address.
+SYN_KEEP_ym_sched := ym_sched_rom ym_sched_layer_rom
+syn_keep = $(SYN_KEEP_$(1))
 RESETX_CYCLES ?= 16
 SYN_MAKE = $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST))
 
@@ -66,10 +71,16 @@ SYN_LEFS := $(ASAP7_DIR)/lef/asap7_tech_1x_201209.lef $(ASAP7_DIR)/lef/asap7sc7p
 SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 CELL_MODELS := $(wildcard $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) $(ASAP7_DIR)/verilog/stdcell/empty.v
 
-# Synthesize one block: $(call syn_run,TOP,PARAMS,OUT)
+# Synthesize one block from a copy of its sources, which the equivalence
+# checks read too, so that an edit during a run reaches none of its steps:
+# $(call syn_run,TOP,PARAMS,OUT)
 define syn_run
-mkdir -p $(3); \
-SYN_TOP=$(1) SYN_PARAMS="$(2)" SYN_FILELIST=$(SYN_FILELIST) SYN_SDC=$(SYN_SDC) \
+rm -rf $(3)/src; mkdir -p $(3)/src; \
+for file in $$(grep -v '^\s*\(#\|//\|$$\)' $(SYN_FILELIST)); do \
+  cp --parents $$file $(3)/src/ && echo $(abspath $(3))/src/$$file || exit 1; \
+done > $(3)/files.f; \
+(cd $(3)/src && find . -type f | sort | xargs sha256sum) > $(3)/sources.sha256; \
+SYN_TOP=$(1) SYN_PARAMS="$(2)" SYN_KEEP="$(call syn_keep,$(1))" SYN_FILELIST=$(3)/files.f SYN_SDC=$(SYN_SDC) \
 SYN_LIBS="$(SYN_LIBS)" SYN_LEFS="$(SYN_LEFS)" SYN_DONT_USE="$(SYN_DONT_USE)" \
 SYN_THREADS=$(SYN_THREADS) SYN_OUT=$(3) \
 /usr/bin/time -f "synth: %e s, %M kB" $(GATESYN) tools/synth.tcl > $(3)/synth.log 2>&1; \
@@ -115,7 +126,10 @@ PNR_WORK = $(abspath $(PNR_DIR))/flow
 PNR_RESULTS = $(PNR_WORK)/results/asap7/$(PNR_TOP)/base
 # Align the port clock with the tree from the floorplan on, through the flow's step hooks
 PNR_CLOCK_HOOK = $(abspath tools/pnr_clocks.tcl)
+# Keep the modules of a block with kept tables from the first step on
+PNR_MODULES_HOOK = $(abspath tools/pnr_modules.tcl)
 ORFS_MAKE = env PRE_FLOORPLAN_TCL=$(PNR_CLOCK_HOOK) PRE_CTS_TCL=$(PNR_CLOCK_HOOK) PRE_DETAIL_ROUTE_TCL=$(PNR_CLOCK_HOOK) \
+  $(if $(call syn_keep,$(PNR_TOP)),PRE_SYNTH_TCL=$(PNR_MODULES_HOOK)) \
   $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath $(SYN_CONFIG)) WORK_HOME=$(PNR_WORK) DESIGN_NAME=$(PNR_TOP) \
   SYN_NETLIST=$(abspath $(PNR_DIR))/synth/$(PNR_TOP).v OPENROAD_EXE=$(LAYPNR) \
@@ -150,15 +164,15 @@ pnr-signoff:
 # Prove the routed netlist equal to its RTL; eqcheck wants its inputs one folder below
 pnr-eqcheck:
 	@rm -rf $(PNR_DIR)/eq; mkdir -p $(PNR_DIR)/eq/in
+ifneq ($(call syn_keep,$(PNR_TOP)),)
+	@GATESYN=$(GATESYN) EQCHECK=$(EQCHECK) POPPY=$(POPPY) tools/eq_tables.sh $(PNR_TOP) "$(call pnr_params,$(PNR_TOP))" \
+	  "$(call syn_keep,$(PNR_TOP))" $(PNR_DIR)/synth/files.f $(PNR_DIR)/synth/$(PNR_TOP).v $(PNR_RESULTS)/6_final.v \
+	  "$(SYN_LIBS)" "$(CELL_MODELS)" $(PNR_DIR)/eq $(EQ_TIMEOUT) $(SYN_THREADS) > $(PNR_DIR)/eq.log 2>&1; \
+	  status=$$?; grep -E "^(eqcheck:|table |tables:|eq_tables:)|Verdict" $(PNR_DIR)/eq.log; exit $$status
+else
 	@cp $(PNR_DIR)/synth/ref.v $(PNR_DIR)/synth/ref.v.boxes $(PNR_DIR)/eq/in/
 	@cp -r $(PNR_DIR)/synth/stages $(PNR_DIR)/eq/in/stages
 	@cp $(PNR_RESULTS)/6_final.v $(PNR_DIR)/eq/in/routed.v
-ifneq ($(filter $(PNR_TOP),$(EQ_OPEN_BLOCKS)),)
-	@echo "equivalence: $(PNR_TOP) routed netlist against RTL with Yosys and ABC"
-	@tools/eq_open.sh $(PNR_TOP) "$(call pnr_params,$(PNR_TOP))" $(SYN_FILELIST) $(PNR_DIR)/synth/$(PNR_TOP).v \
-	  $(PNR_DIR)/eq/in/routed.v "$(SYN_LIBS)" $(PNR_DIR)/eq/open $(EQ_TIMEOUT) > $(PNR_DIR)/eq/open.log 2>&1; \
-	  status=$$?; tail -n 4 $(PNR_DIR)/eq/open.log; exit $$status
-else
 	@tools/eq_job.sh $(PNR_TOP) "$(SYN_LIBS)" $(EQ_TIMEOUT) $(PNR_DIR)/synth/ref.findings $(SYN_THREADS) \
 	  > $(PNR_DIR)/eq/job.yaml
 	@echo "eqcheck: $(PNR_TOP) routed netlist against RTL"
@@ -213,8 +227,9 @@ gls: $(TOP_NETLIST)
 	@$(PYTHON) dv/model/gen_case.py dv/tests/cases/$(GLS_CASE).yaml $(GLS_DIR) > $(GLS_DIR)/gen.log 2>&1 \
 	  || { tail -n 3 $(GLS_DIR)/gen.log; exit 1; }
 	@sed 's/^module ym_top(/module ym_top #($(GLS_PARAMETERS)) (/' $(TOP_NETLIST) > $(GLS_DIR)/ym_top.v
-	@( $(call netlist_files,$(GLS_DIR)/ym_top.v); grep -v '^-f\|ym_tb_cover\.sv$$\|ym_tb_cover_cores\.sv$$' dv/tb/files.f | sed 's#^#$(CURDIR)/#'; \
-	   echo $(CURDIR)/syn/ym_tb_cover_empty.sv; echo $(CURDIR)/syn/ym_tb_cover_cores_empty.sv ) > $(GLS_DIR)/files.f
+	@( $(call netlist_files,$(GLS_DIR)/ym_top.v); grep -v '^-f\|ym_tb_cover\.sv$$\|ym_tb_cover_cores\.sv$$\|ym_tb_cover_soft\.sv$$' dv/tb/files.f | sed 's#^#$(CURDIR)/#'; \
+	   echo $(CURDIR)/syn/ym_tb_cover_empty.sv; echo $(CURDIR)/syn/ym_tb_cover_cores_empty.sv; \
+	   echo $(CURDIR)/syn/ym_tb_cover_soft_empty.sv ) > $(GLS_DIR)/files.f
 	@timeout $(GLS_TIMEOUT) $(POPPY) sim --timescale 1ns/1ps -f $(GLS_DIR)/files.f --top ym_tb --seed 1 -nospecify \
 	  $(gls_start) -G Z_MAX=$(PNR_Z_MAX) +case_dir=$(GLS_DIR) $$(cat $(GLS_DIR)/sim_args 2>/dev/null) > $(GLS_DIR)/sim.log 2>&1; \
 	  status=$$?; tail -n 3 $(GLS_DIR)/sim.log; [ $$status -eq 0 ] && grep -q "PASS $(GLS_CASE)" $(GLS_DIR)/sim.log \

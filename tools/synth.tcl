@@ -41,6 +41,13 @@ set_memory_limit 4194304
 set_design_rules -same_polarity
 set_reset_inputs i_rst_n
 
+# Keep the named modules as blocks of their own, with the ports of the text
+# and no logic moved across them, so that they can be checked apart
+if {[info exists ::env(SYN_KEEP)] && $::env(SYN_KEEP) ne ""} {
+  puts "synth: keeping $::env(SYN_KEEP) apart"
+  set_keep_hierarchy -ports {*}$::env(SYN_KEEP)
+}
+
 set rtl_options [list -top $SYN_TOP]
 foreach param $SYN_PARAMS {
   lappend rtl_options -parameter $param
