@@ -50,6 +50,7 @@ package ym_pkg;
   localparam logic [AXI_ID_W-1:0] HOST_ID_DESC = 4'd0;
   localparam logic [AXI_ID_W-1:0] HOST_ID_OUT = 4'd1;
   localparam logic [AXI_ID_W-1:0] HOST_ID_CMPL = 4'd2;
+  localparam logic [AXI_ID_W-1:0] HOST_ID_SOFT = 4'd3;
 
   // Field widths of derived parameters
   localparam int unsigned TBS_W = 24;
@@ -74,6 +75,19 @@ package ym_pkg;
   localparam int unsigned RESV_W = BLK_AFTER_W + RESV_UNIT_W;
   localparam int unsigned T_ITER_W = 11;
   localparam int unsigned T_TAIL = 160;
+
+  // Soft-output export
+  localparam int unsigned SOFT_NCB_WORDS = CB_COLS * ZC_LIMIT / WORD_POS;
+  localparam int unsigned SOFT_BANKS = 8;
+  localparam int unsigned SOFT_STAGE_BEATS = 16;
+
+  // Drain of a soft_en block and its iteration budget. The drain takes at most its columns
+  // plus T_DRAIN_FIXED cycles from the grant to the last column, and an iteration of a soft_en
+  // block with early termination at most T_SOFT_WAIT cycles more than T_iter.
+  localparam int unsigned SOFT_DRAIN_COLS = CB_COLS;
+  localparam int unsigned T_DRAIN_FIXED = 9;
+  localparam int unsigned T_SOFT_WAIT = 56;
+  localparam int unsigned T_TAIL_SOFT = T_TAIL + SOFT_DRAIN_COLS + T_DRAIN_FIXED;
 
   // Descriptor and completion sizes
   localparam int unsigned DESC_BYTES = 64;
@@ -120,8 +134,9 @@ package ym_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_PERF_BUDGET_STOPS = 12'h0B8;
   localparam logic [AXIL_ADDR_W-1:0] REG_ERR_DEADLINE = 12'h0BC;
   localparam logic [AXIL_ADDR_W-1:0] REG_ITER_CYCLES = 12'h0C0;
+  localparam logic [AXIL_ADDR_W-1:0] REG_PERF_SOFT_BLOCKS = 12'h0C8;
   localparam logic [31:0] ID_VALUE = 32'h594D_4C44;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0002;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0003;
 
   // Interrupt causes
   localparam int unsigned IRQ_CMPL = 0;
@@ -133,6 +148,9 @@ package ym_pkg;
 
   // Job parameters as read from a descriptor
   typedef struct packed {
+    logic soft_en;
+    logic soft_mode;
+    logic [63:0] soft_addr;
     logic budget_en;
     logic [SLOT_IDX_W-1:0] slot;
     logic [MAX_ITER_W-1:0] min_iter;
@@ -204,6 +222,8 @@ package ym_pkg;
     logic [MAX_ITER_W-1:0] min_iter;
     logic [TIME_W-1:0] deadline;
     logic [BLK_AFTER_W-1:0] blocks_after;
+    logic soft_en;
+    logic soft_mode;
   } ym_cb_ctx_t;
 
   // De-interleaved row segment, ingress to rate recovery
@@ -279,6 +299,7 @@ package ym_pkg;
   localparam int unsigned CST_TB_CRC_OK = 4;
   localparam int unsigned CST_ALL_CB_OK = 5;
   localparam int unsigned CST_DEADLINE_MISS = 6;
+  localparam int unsigned CST_SOFT_ERR = 7;
   localparam int unsigned CMPL_END_TIME_BYTE = 16;
   localparam int unsigned CMPL_STOP_BYTE = 224;
 

@@ -40,10 +40,11 @@
 #define YM_PERF_CORES           2u
 #define YM_REG_PERF_BUDGET_STOPS 0x0B8u
 #define YM_REG_ERR_DEADLINE     0x0BCu
+#define YM_REG_PERF_SOFT_BLOCKS 0x0C8u
 
 /* Constant register values */
 #define YM_ID_VALUE             0x594D4C44u
-#define YM_VERSION_VALUE        0x00010002u
+#define YM_VERSION_VALUE        0x00010003u
 #define YM_VERSION_MAJOR_SHIFT  16
 #define YM_VERSION_MAJOR_MASK   0xFFFF0000u
 #define YM_VERSION_MINOR_MASK   0x0000FFFFu
@@ -119,6 +120,8 @@
 #define YM_DESC_BUDGET               48u  /* budget_en and slot */
 #define YM_DESC_MIN_ITER             49u
 #define YM_DESC_SLOT_BLOCKS_AFTER    50u  /* 16 bits */
+#define YM_DESC_SOFT                 52u  /* soft_en and soft_mode */
+#define YM_DESC_SOFT_ADDR            56u  /* 64 bits */
 
 /* Descriptor byte 2 flags */
 #define YM_DESC_FLAG_BG2             (1u << 0)
@@ -152,6 +155,11 @@
 #define YM_DESC_SLOT_BLOCKS_AFTER_MASK 0x0FFFu
 #define YM_NUM_SLOTS                 16u
 
+/* Descriptor byte 52 fields; soft_addr must be 64-byte aligned when soft_en is set */
+#define YM_DESC_SOFT_EN              (1u << 0)
+#define YM_DESC_SOFT_MODE_EXTRINSIC  (1u << 1)
+#define YM_SOFT_ADDR_ALIGN           64u
+
 /* Completion entry layout */
 #define YM_CMPL_BYTES                256u
 #define YM_CMPL_TAG                  0u   /* 16 bits */
@@ -172,6 +180,7 @@
 #define YM_CMPL_FLAG_TB_CRC_OK       (1u << 4)
 #define YM_CMPL_FLAG_ALL_CB_OK       (1u << 5)
 #define YM_CMPL_FLAG_DEADLINE_MISS   (1u << 6)
+#define YM_CMPL_FLAG_SOFT_ERR        (1u << 7)
 
 /* Per-block status byte */
 #define YM_CB_STATUS_CRC_OK          (1u << 7)

@@ -91,6 +91,8 @@ module ym_cb_gen
       out_r.min_iter <= tb_r.job.min_iter;
       out_r.deadline <= tb_r.job.deadline;
       out_r.blocks_after <= blocks_left;
+      out_r.soft_en <= tb_r.job.soft_en;
+      out_r.soft_mode <= tb_r.job.soft_mode;
     end
   end
 

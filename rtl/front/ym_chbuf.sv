@@ -27,6 +27,7 @@ module ym_chbuf
   // Dispatch order toward the output unit
   output logic o_order_push,
   output logic [CORE_W-1:0] o_order_core,
+  output logic o_order_soft,
   input  logic i_order_full,
 
   // Kernel-bank read ports
@@ -51,6 +52,8 @@ module ym_chbuf
 
   localparam int unsigned SIDES = DEC_CORES + 1;
   localparam int unsigned SIDE_W = $clog2(SIDES);
+  localparam int unsigned SIDE_CODES = 1 << SIDE_W;
+  localparam int unsigned CORE_CODES = 1 << CORE_W;
   localparam int unsigned COUNT_W = $clog2(SIDES + 1);
   localparam int unsigned LANES = WORD_POS;
   localparam int unsigned COL_BITS = Z_MAX * CH_W;
@@ -122,10 +125,14 @@ module ym_chbuf
   logic [DEC_CORES-1:0] eligible;
   logic [CORE_W-1:0] target_core;
   logic dispatch_lock;
-  logic [SIDES-1:0] side_loading;
-  logic [SIDES-1:0] side_owned;
-  logic [SIDES-1:0] side_offer;
-  logic [SIDES-1:0] side_complete;
+  logic [SIDE_CODES-1:0] side_loading;
+  logic [SIDE_CODES-1:0] side_owned;
+  logic [SIDE_CODES-1:0] side_offer;
+  logic [SIDE_CODES-1:0] side_complete;
+  logic [CORE_CODES-1:0] core_ready;
+  ym_cb_ctx_t head_ctx;
+  logic [EXT_ROWS-1:0] head_active;
+  logic head_kfinal;
   logic [SIDES-1:0] side_release;
   logic [SIDE_W-1:0] rd0_pool_side [DEC_CORES];
   logic [SIDE_W-1:0] rd1_pool_side [DEC_CORES];
@@ -298,7 +305,10 @@ module ym_chbuf
   end
 
   assign dispatch_lock = !dispatch_valid_r && head_offer && !i_order_full && (|eligible);
-  assign dec_take = dispatch_valid_r && !i_order_full && i_dec_blk_ready[dispatch_core_r];
+  // Widen the ready vector to every code of the core index, so the one-core build never reads
+  // past its end
+  assign core_ready = CORE_CODES'(i_dec_blk_ready);
+  assign dec_take = dispatch_valid_r && !i_order_full && core_ready[dispatch_core_r];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_srst_clear) begin
@@ -312,26 +322,34 @@ module ym_chbuf
     end
   end
 
+  // Select the head side's block
+  always_comb begin
+    head_ctx = side_ctx_r[0];
+    head_active = side_active_r[0];
+    head_kfinal = side_kfinal_r[0];
+    for (int s = 1; s < SIDES; s++) begin
+      if (head_side == SIDE_W'(s)) begin
+        head_ctx = side_ctx_r[s];
+        head_active = side_active_r[s];
+        head_kfinal = side_kfinal_r[s];
+      end
+    end
+  end
+
   always_comb begin
     for (int c = 0; c < DEC_CORES; c++) begin
       o_dec_blk_valid[c] = i_rst_n && dispatch_valid_r && !i_order_full &&
                            (dispatch_core_r == CORE_W'(c));
-      o_dec_blk[c].ctx = side_ctx_r[0];
+      o_dec_blk[c].ctx = head_ctx;
       o_dec_blk[c].side = next_slot_r[c];
-      o_dec_blk[c].active_ext = side_active_r[0];
-      o_dec_blk[c].kernel_final = side_kfinal_r[0];
-      for (int s = 1; s < SIDES; s++) begin
-        if (head_side == SIDE_W'(s)) begin
-          o_dec_blk[c].ctx = side_ctx_r[s];
-          o_dec_blk[c].active_ext = side_active_r[s];
-          o_dec_blk[c].kernel_final = side_kfinal_r[s];
-        end
-      end
+      o_dec_blk[c].active_ext = head_active;
+      o_dec_blk[c].kernel_final = head_kfinal;
     end
   end
 
   assign o_order_push = dec_take;
   assign o_order_core = dispatch_core_r;
+  assign o_order_soft = head_ctx.soft_en;
 
   // Map the local slots of each core to pool sides
   always_ff @(posedge i_clk) begin
@@ -414,7 +432,12 @@ module ym_chbuf
     end
   end
 
+  // Leave the side codes beyond the pool idle
   always_comb begin
+    side_loading = '0;
+    side_owned = '0;
+    side_offer = '0;
+    side_complete = '0;
     for (int s = 0; s < SIDES; s++) begin
       side_loading[s] = (side_state_r[s] == SIDE_LOAD) || (side_state_r[s] == SIDE_KERNEL) ||
                         (side_state_r[s] == SIDE_DEC_LOAD) || (side_state_r[s] == SIDE_DONE_LOAD);

@@ -18,6 +18,7 @@ module ym_cmpl
   input  logic [63:0] i_info_cookie,
   input  logic [CB_IDX_W-1:0] i_info_num_cb,
   input  logic i_info_desc_err,
+  input  logic i_info_soft,
 
   input  logic i_ing_done_valid,
   output logic o_ing_done_ready,
@@ -28,6 +29,9 @@ module ym_cmpl
   input  logic i_out_done_valid,
   output logic o_out_done_ready,
   input  ym_tb_done_t i_out_done,
+  input  logic i_soft_done_valid,
+  output logic o_soft_done_ready,
+  input  ym_tb_done_t i_soft_done,
   input  logic i_cb_status_valid,
   output logic o_cb_status_ready,
   input  ym_cb_status_t i_cb_status,
@@ -67,14 +71,19 @@ module ym_cmpl
   localparam int unsigned RAM_DEPTH = SLOTS * STATUS_WORDS;
   localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH);
   localparam int unsigned WRITE_CNT_W = $clog2(MAX_WRITES + 1);
-  localparam int unsigned W_DEPTH = 2;
+  localparam int unsigned W_DEPTH = CMPL_BEATS;
   localparam int unsigned W_CNT_W = $clog2(W_DEPTH + 1);
   localparam int unsigned HEADER_W = 8 * (CMPL_END_TIME_BYTE + TIME_W / 8);
   localparam int unsigned STOP_BIT = 8 * (CMPL_STOP_BYTE - (CMPL_BEATS - 1) * AXI_STRB_W);
   localparam int unsigned FLAG_W = 5;
   localparam int unsigned DONE_W = $bits(ym_tb_done_t);
+  localparam int unsigned INDEX_W = 16;
+  localparam int unsigned ENTRY_LSB = $clog2(CMPL_BYTES);
+  localparam int unsigned HIGH_LSB = ENTRY_LSB + INDEX_W;
+  localparam int unsigned HIGH_W = AXI_ADDR_W - HIGH_LSB;
 
   typedef struct packed {
+    logic soft_en;
     logic [TAG_W-1:0] tag;
     logic [63:0] cookie;
     logic [CB_IDX_W-1:0] num_cb;
@@ -105,14 +114,17 @@ module ym_cmpl
   // Only the output unit's report carries a transport-block CRC verdict
   ym_tb_done_t ing_done;
   ym_tb_done_t harq_done;
+  ym_tb_done_t soft_done;
   /* verilator lint_on UNUSEDSIGNAL */
   ym_tb_done_t out_done;
   logic ing_valid;
   logic harq_valid;
   logic out_valid;
+  logic soft_valid;
   logic ing_fifo_ready;
   logic harq_fifo_ready;
   logic out_fifo_ready;
+  logic soft_fifo_ready;
 
   // Status slot state
   logic wslot_r;
@@ -143,6 +155,9 @@ module ym_cmpl
   logic issue;
   logic response;
   logic [15:0] iidx_next;
+  logic [HIGH_W-1:0] base_high_inc_r;
+  logic [INDEX_W:0] entry_low;
+  logic [AXI_ADDR_W-1:0] entry_addr;
   logic [7:0] flags;
   logic [HEADER_W-1:0] header;
 
@@ -184,6 +199,7 @@ module ym_cmpl
   assign info_in.cookie = i_info_cookie;
   assign info_in.num_cb = i_info_desc_err ? '0 : i_info_num_cb;
   assign info_in.desc_err = i_info_desc_err;
+  assign info_in.soft_en = i_info_soft && !i_info_desc_err;
 
   ym_fifo #(
     .WIDTH($bits(info_t)),
@@ -251,11 +267,29 @@ module ym_cmpl
     .o_data(out_done),
     .o_count()
   );
+
+  // Only soft_en jobs report here, so the queue pops with such a job alone
+  ym_fifo #(
+    .WIDTH(DONE_W),
+    .DEPTH(TB_DEPTH)
+  ) u_soft_fifo (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_clr(i_srst_clear),
+    .i_valid(i_soft_done_valid && up_r),
+    .o_ready(soft_fifo_ready),
+    .i_data(i_soft_done),
+    .o_valid(soft_valid),
+    .i_ready(info_pop && info.soft_en),
+    .o_data(soft_done),
+    .o_count()
+  );
   /* verilator lint_on PINCONNECTEMPTY */
 
   assign o_ing_done_ready = up_r && ing_fifo_ready;
   assign o_harq_done_ready = up_r && harq_fifo_ready;
   assign o_out_done_ready = up_r && out_fifo_ready;
+  assign o_soft_done_ready = up_r && soft_fifo_ready;
 
   // Collect block status bytes into 64-byte words of the current slot
   assign o_cb_status_ready = up_r && !slot_full_r[wslot_r];
@@ -326,11 +360,28 @@ module ym_cmpl
   // Decide whether the head transport block can be written
   assign iidx_next = ring_next(iidx_r, i_cmpl_size);
   assign head_ready = info_valid && ing_valid && harq_valid && out_valid
-                   && (info.desc_err || slot_full_r[rslot_r]);
-  assign issue = up_r && head_ready && !i_srst_quiesce && !awvalid_r && !job_busy_r
+                   && (!info.soft_en || soft_valid) && (info.desc_err || slot_full_r[rslot_r]);
+  assign issue = up_r && head_ready && !i_srst_quiesce && !awvalid_r && !job_busy_r && !gen_valid_r
               && (32'(writes_r) < MAX_WRITES) && (iidx_next != i_cmpl_cons);
   assign info_pop = issue;
   assign response = i_cmpl_bvalid && o_cmpl_bready;
+
+  // Increment the upper base bits a cycle ahead
+  // The entry address takes these bits when the index add carries out of the low
+  // bits, to keep a 64-bit carry chain out of the issue cycle. The sum lags the
+  // base by one cycle, which is safe because the base changes only while the ring
+  // is idle and two register writes are at least two cycles apart.
+  always_ff @(posedge i_clk) begin
+    base_high_inc_r <= i_cmpl_base[AXI_ADDR_W-1:HIGH_LSB] + 1'b1;
+  end
+
+  // Add the index to the low base bits and select the upper bits by the carry
+  assign entry_low = {1'b0, i_cmpl_base[HIGH_LSB-1:ENTRY_LSB]} + {1'b0, iidx_r};
+  assign entry_addr = {
+    entry_low[INDEX_W] ? base_high_inc_r : i_cmpl_base[AXI_ADDR_W-1:HIGH_LSB],
+    entry_low[INDEX_W-1:0],
+    i_cmpl_base[ENTRY_LSB-1:0]
+  };
 
   // Form the first beat of the entry
   always_comb begin
@@ -343,6 +394,7 @@ module ym_cmpl
       flags[CST_TB_CRC_OK] = out_done.tb_crc_ok;
       flags[CST_ALL_CB_OK] = all_ok_r[rslot_r];
       flags[CST_DEADLINE_MISS] = miss_r[rslot_r];
+      flags[CST_SOFT_ERR] = info.soft_en && soft_done.err;
     end
     header = '0;
     header[15:0] = info.tag;
@@ -353,7 +405,8 @@ module ym_cmpl
     header[8*CMPL_END_TIME_BYTE+:TIME_W] = info.desc_err ? '0 : end_time_r[rslot_r];
   end
 
-  // Issue addresses and count responses
+  // Issue addresses and count responses. The address is requested only once the last beat
+  // of the entry is queued, so a granted burst never waits for its data.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_srst_clear) begin
       prod_r <= '0;
@@ -364,13 +417,13 @@ module ym_cmpl
       rslot_r <= 1'b0;
     end else begin
       if (issue) begin
-        awvalid_r <= 1'b1;
-        awaddr_r <= i_cmpl_base + {40'd0, iidx_r, 8'd0};
+        awaddr_r <= entry_addr;
         iidx_r <= iidx_next;
         if (!info.desc_err) rslot_r <= !rslot_r;
-      end else if (i_cmpl_awready) begin
-        awvalid_r <= 1'b0;
       end
+
+      if (gen_valid_r && gen_last_r) awvalid_r <= 1'b1;
+      else if (i_cmpl_awready) awvalid_r <= 1'b0;
 
       if (issue && !response) writes_r <= writes_r + 1'b1;
       else if (response && !issue) writes_r <= writes_r - 1'b1;
@@ -379,13 +432,14 @@ module ym_cmpl
     end
   end
 
-  // Hold the error flags of each issued entry until CMPL_PROD passes it
+  // Hold the error flags of each issued entry until CMPL_PROD passes it. A soft write error
+  // counts with the output write errors, once per entry.
   assign issued_flags = {
     !info.desc_err && miss_r[rslot_r],
     info.desc_err,
     !info.desc_err && ing_done.err,
     !info.desc_err && harq_done.err,
-    !info.desc_err && out_done.err
+    !info.desc_err && (out_done.err || (info.soft_en && soft_done.err))
   };
 
   /* verilator lint_off PINCONNECTEMPTY */
@@ -512,6 +566,9 @@ module ym_cmpl
   assign o_tb_count = info_count;
 
 `ifndef SYNTHESIS
+  logic [AXI_ADDR_W-1:0] full_addr;
+  assign full_addr = i_cmpl_base + AXI_ADDR_W'({iidx_r, ENTRY_LSB'(0)});
+
   a_aw_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_cmpl_awvalid && !i_cmpl_awready |=> o_cmpl_awvalid && $stable(
@@ -529,6 +586,8 @@ module ym_cmpl
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> ring_next(
       iidx_r, i_cmpl_size
   ) != i_cmpl_cons);
+  a_entry_addr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> entry_addr == full_addr);
   a_w_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) gen_valid_r |-> w_fifo_ready);
   a_no_stray_response :
@@ -538,10 +597,13 @@ module ym_cmpl
   a_reports_fit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_ing_done_valid |-> ing_fifo_ready) and (i_harq_done_valid |-> harq_fifo_ready)
-      and (i_out_done_valid |-> out_fifo_ready));
+      and (i_out_done_valid |-> out_fifo_ready) and (i_soft_done_valid |-> soft_fifo_ready));
   a_tags_match :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    issue |-> ing_done.tag == info.tag && harq_done.tag == info.tag && out_done.tag == info.tag);
+    issue |-> ing_done.tag == info.tag && harq_done.tag == info.tag && out_done.tag == info.tag
+      && (!info.soft_en || soft_done.tag == info.tag));
+  a_all_beats_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cmpl_awvalid |-> !job_busy_r && !gen_valid_r);
   a_status_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     status_take |-> i_cb_status.cb_idx == wcount_r && 32'(i_cb_status.cb_idx) < MAX_CB);

@@ -170,6 +170,7 @@ module ym_derive
     if (job_r.pre_iter == 2'd3) field_err = 1'b1;
     if (job_r.out_addr[5:0] != 6'd0) field_err = 1'b1;
     if (job_r.harq_en && job_r.harq_addr[5:0] != 6'd0) field_err = 1'b1;
+    if (job_r.soft_en && job_r.soft_addr[5:0] != 6'd0) field_err = 1'b1;
     if (job_r.compand && !HARQ_COMPAND) field_err = 1'b1;
     if (job_r.lbrm && job_r.tbs_lbrm == '0) field_err = 1'b1;
     if (job_r.budget_en && (job_r.min_iter == '0 || job_r.min_iter > job_r.max_iter)) field_err = 1'b1;

@@ -74,9 +74,17 @@ module ym_desc_fetch
     job.slot = beat[388+:SLOT_IDX_W];
     job.min_iter = beat[392+:MAX_ITER_W];
     job.slot_blocks_after = beat[400+:SLOT_AFTER_W];
+    job.soft_en = beat[416];
+    job.soft_mode = beat[417];
+    job.soft_addr = beat[448+:64];
     return job;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  localparam int unsigned INDEX_W = 16;
+  localparam int unsigned ENTRY_LSB = $clog2(DESC_BYTES);
+  localparam int unsigned HIGH_LSB = ENTRY_LSB + INDEX_W;
+  localparam int unsigned HIGH_W = AXI_ADDR_W - HIGH_LSB;
 
   logic up_r;
   logic [15:0] cons_r;
@@ -95,6 +103,9 @@ module ym_desc_fetch
   logic [CNT_W-1:0] fifo_count;
   logic [15:0] issue_next;
   logic [15:0] cons_next;
+  logic [HIGH_W-1:0] base_high_inc_r;
+  logic [INDEX_W:0] entry_low;
+  logic [AXI_ADDR_W-1:0] entry_addr;
 
   // Advance a ring index with wrap at the ring size
   function automatic logic [15:0] ring_next(input logic [15:0] index, input logic [16:0] size);
@@ -104,6 +115,23 @@ module ym_desc_fetch
 
   assign issue_next = ring_next(issue_r, i_desc_size);
   assign cons_next = ring_next(cons_r, i_desc_size);
+
+  // Increment the upper base bits a cycle ahead
+  // The entry address takes these bits when the index add carries out of the low
+  // bits, to keep a 64-bit carry chain out of the issue cycle. The sum lags the
+  // base by one cycle, which is safe because the base changes only while the ring
+  // is idle and two register writes are at least two cycles apart.
+  always_ff @(posedge i_clk) begin
+    base_high_inc_r <= i_desc_base[AXI_ADDR_W-1:HIGH_LSB] + 1'b1;
+  end
+
+  // Add the index to the low base bits and select the upper bits by the carry
+  assign entry_low = {1'b0, i_desc_base[HIGH_LSB-1:ENTRY_LSB]} + {1'b0, issue_r};
+  assign entry_addr = {
+    entry_low[INDEX_W] ? base_high_inc_r : i_desc_base[AXI_ADDR_W-1:HIGH_LSB],
+    entry_low[INDEX_W-1:0],
+    i_desc_base[ENTRY_LSB-1:0]
+  };
 
   // Count a request as pending from its address until its data, so FIFO room is reserved
   assign can_issue = up_r && i_enable && !halted_r && !i_srst_quiesce && !arvalid_r
@@ -137,7 +165,7 @@ module ym_desc_fetch
 
       if (can_issue) begin
         arvalid_r <= 1'b1;
-        araddr_r <= i_desc_base + {42'd0, issue_r, 6'd0};
+        araddr_r <= entry_addr;
         issue_r <= issue_next;
       end else if (i_m_axi_host_arready) begin
         arvalid_r <= 1'b0;
@@ -187,6 +215,9 @@ module ym_desc_fetch
   assign o_idle = (pending_r == '0);
 
 `ifndef SYNTHESIS
+  logic [AXI_ADDR_W-1:0] full_addr;
+  assign full_addr = i_desc_base + AXI_ADDR_W'({issue_r, ENTRY_LSB'(0)});
+
   a_ar_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_m_axi_host_arvalid && !i_m_axi_host_arready |=> o_m_axi_host_arvalid
@@ -198,6 +229,8 @@ module ym_desc_fetch
   a_no_stray_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     beat_done |-> pending_r != '0 && i_m_axi_host_rid == HOST_ID_DESC && i_m_axi_host_rlast);
+  a_entry_addr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) can_issue |-> entry_addr == full_addr);
   a_in_flight_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(pending_r) + 32'(fifo_count) <= DEPTH);
 `endif

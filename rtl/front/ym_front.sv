@@ -71,6 +71,9 @@ module ym_front
   output logic o_tb_out_valid,
   input  logic i_tb_out_ready,
   output ym_tb_ctx_t o_tb_out,
+  output logic o_tb_soft_valid,
+  input  logic i_tb_soft_ready,
+  output ym_tb_ctx_t o_tb_soft,
   output logic o_cb_rrec_valid,
   input  logic i_cb_rrec_ready,
   output ym_cb_ctx_t o_cb_rrec,
@@ -85,6 +88,9 @@ module ym_front
   input  logic i_out_done_valid,
   output logic o_out_done_ready,
   input  ym_tb_done_t i_out_done,
+  input  logic i_soft_done_valid,
+  output logic o_soft_done_ready,
+  input  ym_tb_done_t i_soft_done,
   input  logic i_cb_status_valid,
   output logic o_cb_status_ready,
   input  ym_cb_status_t i_cb_status,
@@ -94,6 +100,7 @@ module ym_front
   input  logic i_perf_block,
   input  logic [DEC_CORES-1:0] i_perf_core_block,
   input  logic [DEC_CORES-1:0] i_perf_iter,
+  input  logic i_perf_soft_block,
 
   // Iteration budget
   output logic o_time_load,
@@ -145,6 +152,8 @@ module ym_front
   logic ing_fifo_ready;
   logic harq_fifo_ready;
   logic out_fifo_ready;
+  logic soft_fifo_ready;
+  logic soft_job;
   logic info_ready;
   logic gen_ready;
   logic fork_go;
@@ -214,6 +223,7 @@ module ym_front
     .i_perf_block(i_perf_block),
     .i_perf_core_block(i_perf_core_block),
     .i_perf_iter(i_perf_iter),
+    .i_perf_soft_block(i_perf_soft_block),
     .i_budget_stop_event(budget_stop_event),
     .i_deadline_event(deadline_event),
     .o_irq(o_irq)
@@ -285,9 +295,11 @@ module ym_front
     .o_busy(derive_busy)
   );
 
-  // Fork each record to the three unit queues, the completion queue and the block walker
+  // Fork each record to the unit queues, the completion queue and the block walker. Only a
+  // legal soft_en job enters the soft-output queue.
+  assign soft_job = !tb.desc_err && tb.job.soft_en;
   assign fork_go = tb_valid && ing_fifo_ready && harq_fifo_ready && out_fifo_ready && info_ready
-                && (tb.desc_err || gen_ready);
+                && (tb.desc_err || gen_ready) && (!soft_job || soft_fifo_ready);
   assign tb_ready = fork_go;
 
   /* verilator lint_off PINCONNECTEMPTY */
@@ -339,6 +351,22 @@ module ym_front
     .o_data(o_tb_out),
     .o_count()
   );
+
+  ym_fifo #(
+    .WIDTH($bits(ym_tb_ctx_t)),
+    .DEPTH(TB_FIFO_DEPTH)
+  ) u_tb_soft_fifo (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_clr(srst_clear),
+    .i_valid(fork_go && soft_job),
+    .o_ready(soft_fifo_ready),
+    .i_data(tb),
+    .o_valid(o_tb_soft_valid),
+    .i_ready(i_tb_soft_ready),
+    .o_data(o_tb_soft),
+    .o_count()
+  );
   /* verilator lint_on PINCONNECTEMPTY */
 
   ym_cb_gen u_cb_gen (
@@ -366,6 +394,7 @@ module ym_front
     .i_info_cookie(tb.job.cookie),
     .i_info_num_cb(tb.num_cb),
     .i_info_desc_err(tb.desc_err),
+    .i_info_soft(soft_job),
     .i_ing_done_valid(i_ing_done_valid),
     .o_ing_done_ready(o_ing_done_ready),
     .i_ing_done(i_ing_done),
@@ -375,6 +404,9 @@ module ym_front
     .i_out_done_valid(i_out_done_valid),
     .o_out_done_ready(o_out_done_ready),
     .i_out_done(i_out_done),
+    .i_soft_done_valid(i_soft_done_valid),
+    .o_soft_done_ready(o_soft_done_ready),
+    .i_soft_done(i_soft_done),
     .i_cb_status_valid(i_cb_status_valid),
     .o_cb_status_ready(o_cb_status_ready),
     .i_cb_status(i_cb_status),
@@ -456,7 +488,8 @@ module ym_front
   assert property (@(posedge i_clk) disable iff (!i_rst_n) u_cmpl.issue |-> issue_in_order);
   a_fork_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    fork_go |-> ing_fifo_ready && harq_fifo_ready && out_fifo_ready && info_ready);
+    fork_go |-> ing_fifo_ready && harq_fifo_ready && out_fifo_ready && info_ready
+      && (!soft_job || soft_fifo_ready));
   a_tb_ing_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tb_ing_valid && !i_tb_ing_ready |=> $past(
       srst_clear
@@ -475,13 +508,23 @@ module ym_front
   ) || (o_tb_out_valid && $stable(
       o_tb_out
   )));
+  a_tb_soft_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tb_soft_valid && !i_tb_soft_ready |=> $past(
+      srst_clear
+  ) || (o_tb_soft_valid && $stable(
+      o_tb_soft
+  )));
+  a_tb_soft_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_tb_soft_valid |-> !o_tb_soft.desc_err && o_tb_soft.job.soft_en && o_tb_soft.job.soft_addr[5:0] == '0);
   a_quiet_in_reset :
   assert property (@(posedge i_clk)
     !i_rst_n ##1 !i_rst_n |-> !o_s_axil_awready && !o_s_axil_wready && !o_s_axil_arready
       && !o_s_axil_bvalid && !o_s_axil_rvalid && !o_m_axi_host_arvalid
       && !o_m_axi_host_rready && !o_cmpl_awvalid && !o_cmpl_wvalid && !o_cmpl_bready
-      && !o_ing_done_ready && !o_harq_done_ready && !o_out_done_ready
+      && !o_ing_done_ready && !o_harq_done_ready && !o_out_done_ready && !o_soft_done_ready
       && !o_cb_status_ready && !o_tb_ing_valid && !o_tb_harq_valid && !o_tb_out_valid
+      && !o_tb_soft_valid
       && !o_cb_rrec_valid && !o_srst_quiesce && !o_srst_clear);
 `endif
 

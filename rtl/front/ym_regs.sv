@@ -66,13 +66,14 @@ module ym_regs
   input  logic i_perf_block,
   input  logic [DEC_CORES-1:0] i_perf_core_block,
   input  logic [DEC_CORES-1:0] i_perf_iter,
+  input  logic i_perf_soft_block,
   input  logic i_budget_stop_event,
   input  logic i_deadline_event,
 
   output logic o_irq
 );
 
-  localparam int unsigned NUM_COUNTERS = 12;
+  localparam int unsigned NUM_COUNTERS = 13;
   localparam int unsigned CNT_ERR_TAG = 0;
   localparam int unsigned CNT_ERR_DESC = 1;
   localparam int unsigned CNT_ERR_LENGTH = 2;
@@ -85,6 +86,7 @@ module ym_regs
   localparam int unsigned CNT_PERF_CORE1 = 9;
   localparam int unsigned CNT_PERF_BUDGET_STOPS = 10;
   localparam int unsigned CNT_ERR_DEADLINE = 11;
+  localparam int unsigned CNT_PERF_SOFT_BLOCKS = 12;
   localparam int unsigned MAX_CORES = 2;
   localparam logic [16:0] RING_MAX = 17'd65536;
 
@@ -113,6 +115,7 @@ module ym_regs
       CNT_PERF_CORE1: return REG_PERF_CORE_BLOCKS + AXIL_ADDR_W'(4);
       CNT_PERF_BUDGET_STOPS: return REG_PERF_BUDGET_STOPS;
       CNT_ERR_DEADLINE: return REG_ERR_DEADLINE;
+      CNT_PERF_SOFT_BLOCKS: return REG_PERF_SOFT_BLOCKS;
       default: return REG_PERF_BUSY;
     endcase
   endfunction
@@ -236,6 +239,7 @@ module ym_regs
     count_step[CNT_PERF_CORE1] = {1'b0, core_block[1]};
     count_step[CNT_PERF_BUDGET_STOPS] = {1'b0, i_budget_stop_event};
     count_step[CNT_ERR_DEADLINE] = {1'b0, i_deadline_event};
+    count_step[CNT_PERF_SOFT_BLOCKS] = {1'b0, i_perf_soft_block};
   end
 
   // Update the register file
@@ -358,6 +362,7 @@ module ym_regs
       REG_ERR_DEADLINE: read_value = counter_r[CNT_ERR_DEADLINE];
       REG_ITER_CYCLES: read_value = 32'(iter_cycles[0]);
       REG_ITER_CYCLES + AXIL_ADDR_W'(4): read_value = 32'(iter_cycles[1]);
+      REG_PERF_SOFT_BLOCKS: read_value = counter_r[CNT_PERF_SOFT_BLOCKS];
       default: ;
     endcase
   end

@@ -41,6 +41,7 @@ module ym_rrec_walk
 );
 
   localparam int unsigned POS_W = NCB_W + 1;
+  localparam int unsigned SUM_W = NCB_W + 2;
   localparam int unsigned MAX_ROWS = 8;
 
   // Index into the non-filler sequence with its distances to the filler start
@@ -104,8 +105,14 @@ module ym_rrec_walk
   vpos_t take_pos;
   logic new_load;
   logic [NCB_W-1:0] step_eff;
-  logic [POS_W-1:0] new_sum;
-  logic [NCB_W-1:0] new_v;
+  (* keep *) logic [NCB_W-1:0] new_plain;
+  (* keep *) logic [SUM_W-1:0] new_wrapped;
+  (* keep *) logic [NCB_W-1:0] len_plain;
+  (* keep *) logic [NCB_W-1:0] len_wrapped;
+  (* keep *) logic [SUM_W-1:0] fs_plain;
+  (* keep *) logic [SUM_W-1:0] fs_wrapped;
+  logic new_wrap;
+  vpos_t new_pos;
   logic e_ge_len;
   logic need_rem;
   logic walker_free;
@@ -149,8 +156,35 @@ module ym_rrec_walk
   assign e_ge_len = (e_in >= E_W'(i_len));
   assign need_rem = is_new && !step_valid_r && e_ge_len;
   assign step_eff = step_valid_r ? step_r : NCB_W'(e_in);
-  assign new_sum = POS_W'(start_v_r) + POS_W'(step_eff);
-  assign new_v = (new_sum >= POS_W'(i_len)) ? NCB_W'(new_sum - POS_W'(i_len)) : NCB_W'(new_sum);
+
+  // Form the next row start and its distances as parallel sums
+  // Every field is summed from the registered operands both with and without the
+  // wrap, and the wrap selects at the end, to keep one carry chain between
+  // step_eff and new_pos_r. The sums are declared keep because synthesis would
+  // otherwise share one adder behind a choice of operands, which puts the wrap
+  // compare in front of the second carry chain.
+  assign new_plain = start_v_r + step_eff;
+  assign new_wrapped = SUM_W'(start_v_r) + SUM_W'(step_eff) - SUM_W'(i_len);
+  assign len_plain = i_len - start_v_r - step_eff;
+  assign len_wrapped = (i_len << 1) - start_v_r - step_eff;
+  assign fs_plain = SUM_W'(i_fs) - SUM_W'(start_v_r) - SUM_W'(step_eff);
+  assign fs_wrapped = SUM_W'(i_fs) + SUM_W'(i_len) - SUM_W'(start_v_r) - SUM_W'(step_eff);
+  assign new_wrap = !new_wrapped[SUM_W-1];
+
+  // Select the sums by the wrap
+  always_comb begin
+    if (new_wrap) begin
+      new_pos.v = NCB_W'(new_wrapped);
+      new_pos.to_fs = NCB_W'(fs_wrapped);
+      new_pos.to_len = len_wrapped;
+      new_pos.lt_fs = !fs_wrapped[SUM_W-1] && (fs_wrapped != '0);
+    end else begin
+      new_pos.v = new_plain;
+      new_pos.to_fs = NCB_W'(fs_plain);
+      new_pos.to_len = len_plain;
+      new_pos.lt_fs = !fs_plain[SUM_W-1] && (fs_plain != '0);
+    end
+  end
 
   always_comb begin
     if (is_first) take_row = '0;
@@ -186,7 +220,7 @@ module ym_rrec_walk
   end
 
   always_ff @(posedge i_clk) begin
-    if (new_load) new_pos_r <= pos_of(new_v);
+    if (new_load) new_pos_r <= new_pos;
   end
 
   // Row table
@@ -364,6 +398,11 @@ module ym_rrec_walk
   assign o_busy = w_active_r || run_valid_r;
 
 `ifndef SYNTHESIS
+  logic [POS_W-1:0] new_sum;
+  logic [NCB_W-1:0] new_v;
+  assign new_sum = POS_W'(start_v_r) + POS_W'(step_eff);
+  assign new_v = (new_sum >= POS_W'(i_len)) ? NCB_W'(new_sum - POS_W'(i_len)) : NCB_W'(new_sum);
+
   a_seg_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     take |-> i_seg_count != '0 && i_seg_count <= 7'(WORD_POS));
@@ -377,6 +416,8 @@ module ym_rrec_walk
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rem_busy_r |-> rem_bit_r < 5'(E_W));
   a_new_row_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take && is_new |-> !e_ge_len || step_valid_r);
+  a_new_pos :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) new_load |-> new_pos == pos_of(new_v));
   a_walker_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) w_active_r |-> w_pos_r.v < i_len && run_len != '0);
   a_walker_distances :

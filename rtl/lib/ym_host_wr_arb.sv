@@ -35,6 +35,20 @@ module ym_host_wr_arb
   input  logic i_cmpl_bready,
   output logic [1:0] o_cmpl_bresp,
 
+  // Requester 2: soft output
+  input  logic i_soft_awvalid,
+  output logic o_soft_awready,
+  input  logic [AXI_ADDR_W-1:0] i_soft_awaddr,
+  input  logic [AXI_LEN_W-1:0] i_soft_awlen,
+  input  logic i_soft_wvalid,
+  output logic o_soft_wready,
+  input  logic [AXI_DATA_W-1:0] i_soft_wdata,
+  input  logic [AXI_STRB_W-1:0] i_soft_wstrb,
+  input  logic i_soft_wlast,
+  output logic o_soft_bvalid,
+  input  logic i_soft_bready,
+  output logic [1:0] o_soft_bresp,
+
   // Host master write channels
   output logic o_m_axi_host_awvalid,
   input  logic i_m_axi_host_awready,
@@ -58,41 +72,74 @@ module ym_host_wr_arb
 
   localparam int unsigned ORDER_DEPTH = 4;
   localparam int unsigned W_W = AXI_DATA_W + AXI_STRB_W + 1;
+  localparam int unsigned SOURCES = 3;
+  localparam logic [1:0] SRC_OUT = 2'd0;
+  localparam logic [1:0] SRC_CMPL = 2'd1;
+  localparam logic [1:0] SRC_SOFT = 2'd2;
 
   // Round-robin grant of whole bursts
   logic aw_valid_r;
   logic [AXI_ID_W-1:0] aw_id_r;
   logic [AXI_ADDR_W-1:0] aw_addr_r;
   logic [AXI_LEN_W-1:0] aw_len_r;
-  logic last_grant_r;
+  logic [1:0] last_grant_r;
   logic aw_free;
   logic order_ready;
-  logic grant_out;
-  logic grant_cmpl;
+  logic [SOURCES-1:0] request;
+  logic [SOURCES-1:0] grant;
+  logic grant_any;
+  logic [1:0] grant_source;
+
+  assign request = {i_soft_awvalid, i_cmpl_awvalid, i_out_awvalid};
 
   // Grant nothing in the quiesce phase of a soft reset, because no new burst may start on the
   // master then. A request left waiting is dropped when its requester is cleared.
   assign aw_free = (!aw_valid_r || i_m_axi_host_awready) && order_ready && i_rst_n && !i_srst_quiesce;
+
+  // Give the first priority to the source after the last one granted
   always_comb begin
-    grant_out = 1'b0;
-    grant_cmpl = 1'b0;
+    grant = '0;
     if (aw_free) begin
-      if (i_out_awvalid && (!i_cmpl_awvalid || last_grant_r)) grant_out = 1'b1;
-      else if (i_cmpl_awvalid) grant_cmpl = 1'b1;
+      case (last_grant_r)
+        SRC_OUT: begin
+          if (request[SRC_CMPL]) grant[SRC_CMPL] = 1'b1;
+          else if (request[SRC_SOFT]) grant[SRC_SOFT] = 1'b1;
+          else if (request[SRC_OUT]) grant[SRC_OUT] = 1'b1;
+        end
+        SRC_CMPL: begin
+          if (request[SRC_SOFT]) grant[SRC_SOFT] = 1'b1;
+          else if (request[SRC_OUT]) grant[SRC_OUT] = 1'b1;
+          else if (request[SRC_CMPL]) grant[SRC_CMPL] = 1'b1;
+        end
+        default: begin
+          if (request[SRC_OUT]) grant[SRC_OUT] = 1'b1;
+          else if (request[SRC_CMPL]) grant[SRC_CMPL] = 1'b1;
+          else if (request[SRC_SOFT]) grant[SRC_SOFT] = 1'b1;
+        end
+      endcase
     end
   end
 
-  assign o_out_awready = grant_out;
-  assign o_cmpl_awready = grant_cmpl;
+  assign grant_any = |grant;
+
+  always_comb begin
+    grant_source = SRC_OUT;
+    if (grant[SRC_CMPL]) grant_source = SRC_CMPL;
+    if (grant[SRC_SOFT]) grant_source = SRC_SOFT;
+  end
+
+  assign o_out_awready = grant[SRC_OUT];
+  assign o_cmpl_awready = grant[SRC_CMPL];
+  assign o_soft_awready = grant[SRC_SOFT];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       aw_valid_r <= 1'b0;
-      last_grant_r <= 1'b0;
+      last_grant_r <= SRC_OUT;
     end else begin
-      if (grant_out || grant_cmpl) begin
+      if (grant_any) begin
         aw_valid_r <= 1'b1;
-        last_grant_r <= grant_cmpl;
+        last_grant_r <= grant_source;
       end else if (i_m_axi_host_awready) begin
         aw_valid_r <= 1'b0;
       end
@@ -100,14 +147,18 @@ module ym_host_wr_arb
   end
 
   always_ff @(posedge i_clk) begin
-    if (grant_out) begin
-      aw_id_r <= HOST_ID_OUT;
-      aw_addr_r <= i_out_awaddr;
-      aw_len_r <= i_out_awlen;
-    end else if (grant_cmpl) begin
+    if (grant[SRC_CMPL]) begin
       aw_id_r <= HOST_ID_CMPL;
       aw_addr_r <= i_cmpl_awaddr;
       aw_len_r <= i_cmpl_awlen;
+    end else if (grant[SRC_SOFT]) begin
+      aw_id_r <= HOST_ID_SOFT;
+      aw_addr_r <= i_soft_awaddr;
+      aw_len_r <= i_soft_awlen;
+    end else if (grant[SRC_OUT]) begin
+      aw_id_r <= HOST_ID_OUT;
+      aw_addr_r <= i_out_awaddr;
+      aw_len_r <= i_out_awlen;
     end
   end
 
@@ -122,20 +173,20 @@ module ym_host_wr_arb
 
   // Write data in grant order
   logic order_valid;
-  logic order_head;
+  logic [1:0] order_head;
   logic order_pop;
   logic [$clog2(ORDER_DEPTH+1)-1:0] order_count;
 
   ym_fifo #(
-    .WIDTH(1),
+    .WIDTH(2),
     .DEPTH(ORDER_DEPTH)
   ) u_order (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
     .i_clr(1'b0),
-    .i_valid(grant_out || grant_cmpl),
+    .i_valid(grant_any),
     .o_ready(order_ready),
-    .i_data(grant_cmpl),
+    .i_data(grant_source),
     .o_valid(order_valid),
     .i_ready(order_pop),
     .o_data(order_head),
@@ -147,12 +198,34 @@ module ym_host_wr_arb
   logic [W_W-1:0] w_in;
   logic [W_W-1:0] w_out;
   logic w_out_last;
+  logic [SOURCES-1:0] w_turn;
 
-  assign w_in_valid = order_valid && (order_head ? i_cmpl_wvalid : i_out_wvalid);
-  assign w_in = order_head ? {i_cmpl_wdata, i_cmpl_wstrb, i_cmpl_wlast}
-                           : {i_out_wdata, i_out_wstrb, i_out_wlast};
-  assign o_out_wready = order_valid && !order_head && w_in_ready;
-  assign o_cmpl_wready = order_valid && order_head && w_in_ready;
+  // Select the source at the head of the grant order
+  always_comb begin
+    w_turn = '0;
+    w_in_valid = 1'b0;
+    w_in = {i_out_wdata, i_out_wstrb, i_out_wlast};
+    case (order_head)
+      SRC_CMPL: begin
+        w_turn[SRC_CMPL] = order_valid;
+        w_in_valid = order_valid && i_cmpl_wvalid;
+        w_in = {i_cmpl_wdata, i_cmpl_wstrb, i_cmpl_wlast};
+      end
+      SRC_SOFT: begin
+        w_turn[SRC_SOFT] = order_valid;
+        w_in_valid = order_valid && i_soft_wvalid;
+        w_in = {i_soft_wdata, i_soft_wstrb, i_soft_wlast};
+      end
+      default: begin
+        w_turn[SRC_OUT] = order_valid;
+        w_in_valid = order_valid && i_out_wvalid;
+      end
+    endcase
+  end
+
+  assign o_out_wready = w_turn[SRC_OUT] && w_in_ready;
+  assign o_cmpl_wready = w_turn[SRC_CMPL] && w_in_ready;
+  assign o_soft_wready = w_turn[SRC_SOFT] && w_in_ready;
   assign order_pop = w_in_valid && w_in_ready && w_in[0];
 
   ym_skid #(
@@ -174,15 +247,23 @@ module ym_host_wr_arb
   // Qualify the last flag, whose skid register has no reset
   assign o_m_axi_host_wlast = o_m_axi_host_wvalid && w_out_last;
 
-  // Responses by ID
+  // Responses by ID; an unknown ID goes to the output unit
   logic b_to_cmpl;
+  logic b_to_soft;
+  logic b_to_out;
+  logic b_ready;
 
   assign b_to_cmpl = (i_m_axi_host_bid == HOST_ID_CMPL);
-  assign o_out_bvalid = i_m_axi_host_bvalid && !b_to_cmpl;
+  assign b_to_soft = (i_m_axi_host_bid == HOST_ID_SOFT);
+  assign b_to_out = !b_to_cmpl && !b_to_soft;
+  assign o_out_bvalid = i_m_axi_host_bvalid && b_to_out;
   assign o_cmpl_bvalid = i_m_axi_host_bvalid && b_to_cmpl;
+  assign o_soft_bvalid = i_m_axi_host_bvalid && b_to_soft;
   assign o_out_bresp = i_m_axi_host_bresp;
   assign o_cmpl_bresp = i_m_axi_host_bresp;
-  assign o_m_axi_host_bready = i_rst_n && (!i_m_axi_host_bvalid || (b_to_cmpl ? i_cmpl_bready : i_out_bready));
+  assign o_soft_bresp = i_m_axi_host_bresp;
+  assign b_ready = (b_to_cmpl && i_cmpl_bready) || (b_to_soft && i_soft_bready) || (b_to_out && i_out_bready);
+  assign o_m_axi_host_bready = i_rst_n && (!i_m_axi_host_bvalid || b_ready);
 
 `ifndef SYNTHESIS
   a_aw_stable :
@@ -204,13 +285,19 @@ module ym_host_wr_arb
       o_m_axi_host_wlast
   ));
   a_one_grant :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(grant_out && grant_cmpl));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant));
+  a_grant_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (grant & ~request) == '0);
+  a_last_grant_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(last_grant_r) < SOURCES);
+  a_order_head_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) order_valid |-> 32'(order_head) < SOURCES);
   a_order_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) order_count <= $bits(order_count)'(ORDER_DEPTH));
   a_bid_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_m_axi_host_bvalid |-> (i_m_axi_host_bid == HOST_ID_OUT)
-                            || (i_m_axi_host_bid == HOST_ID_CMPL));
+                            || (i_m_axi_host_bid == HOST_ID_CMPL) || (i_m_axi_host_bid == HOST_ID_SOFT));
   // A request is withdrawn only by the clear, the last cycle of a soft reset's quiesce phase
   a_req_out_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_out_awvalid && !o_out_awready |=> ($past(
@@ -224,8 +311,26 @@ module ym_host_wr_arb
   ) && !i_srst_quiesce) || (i_cmpl_awvalid && $stable(
       i_cmpl_awaddr
   )));
+  a_req_soft_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_soft_awvalid && !o_soft_awready |=> ($past(
+      i_srst_quiesce
+  ) && !i_srst_quiesce) || (i_soft_awvalid && $stable(
+      i_soft_awaddr
+  )));
   a_no_grant_in_quiesce :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_srst_quiesce |-> !grant_out && !grant_cmpl);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_srst_quiesce |-> grant == '0);
+
+  // A source asks for a burst only when it holds every beat, so once the first beat of a granted
+  // burst is offered, its data never pauses before the last beat
+  a_out_burst_unbroken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    w_turn[SRC_OUT] && i_out_wvalid && !(o_out_wready && i_out_wlast) |=> i_out_wvalid);
+  a_cmpl_burst_unbroken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    w_turn[SRC_CMPL] && i_cmpl_wvalid && !(o_cmpl_wready && i_cmpl_wlast) |=> i_cmpl_wvalid);
+  a_soft_burst_unbroken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    w_turn[SRC_SOFT] && i_soft_wvalid && !(o_soft_wready && i_soft_wlast) |=> i_soft_wvalid);
 `endif
 
 endmodule
