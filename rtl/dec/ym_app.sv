@@ -45,6 +45,16 @@ module ym_app
   input  logic i_iss2_first,
   input  logic i_iss2_last,
 
+  // Soft-output drain through the first read stage: a kernel column from the APP array to
+  // natural order, or an extension c2v with its own rotation
+  input  logic i_drain_valid,
+  input  logic i_drain_ext,
+  input  logic [COL_W-1:0] i_drain_col,
+  input  logic i_drain_tag,
+  input  logic [ZC_W-1:0] i_drain_shift,
+  input  logic [ZC_W-1:0] i_drain_up_shift,
+  input  logic [Z_MAX*APP_W-1:0] i_drain_c2v,
+
   // Slot of the issuing layer, to the CNU
   output logic [$clog2(NUM_SLOTS)-1:0] o_rd_slot,
   output logic [Z_MAX*APP_W-1:0] o_rd_data,
@@ -104,12 +114,11 @@ module ym_app
   logic [ZC_W-1:0] rot_r [KERNEL_COLS];
   logic [KERNEL_COLS-1:0] pending_r;
   logic [KERNEL_COLS-1:0] touched_r;
-  logic [KERNEL_COLS-1:0] written_r [4];
 
   // Final write stage of each lane
   logic [1:0] wr_valid;
+  logic [1:0] lane_pop;
   logic [1:0] lane_last;
-  logic [1:0] lane_phase [2];
   logic [$clog2(NUM_SLOTS)-1:0] lane_slot [2];
   logic [KCOL_W-1:0] wr_col [2];
   logic [ZC_W-1:0] wr_shift [2];
@@ -129,6 +138,9 @@ module ym_app
   logic [ZC_W-1:0] iss_delta;
   logic [ZC_W-1:0] iss_up;
   logic [Z_MAX*APP_W-1:0] iss_app;
+  logic [KCOL_W-1:0] rd_kcol;
+  logic [ZC_W-1:0] rd_shift;
+  logic rd_tag;
 
   // Circulants of the first slot, and of the second slot under dual issue
   logic iss_act;
@@ -143,7 +155,12 @@ module ym_app
   assign iss2_fire = i_iss_fire && iss2_act;
 
   assign iss_kcol = i_iss_col[KCOL_W-1:0];
-  assign iss_zc = i_blk_ctx[i_iss_tag].zc;
+
+  // A drained kernel column is read towards shift 0, which is its natural order
+  assign rd_kcol = i_drain_valid ? i_drain_col[KCOL_W-1:0] : iss_kcol;
+  assign rd_shift = i_drain_valid ? '0 : i_iss_shift;
+  assign rd_tag = i_drain_valid ? i_drain_tag : i_iss_tag;
+  assign iss_zc = i_blk_ctx[rd_tag].zc;
 
   for (genvar n = 0; n < 2; n++) begin : g_bypass
     assign iss_bypass[n] = wr_valid[n] && (wr_col[n] == iss_kcol);
@@ -151,7 +168,7 @@ module ym_app
 
   assign iss_hazard = iss_act && !i_iss_ext && ((iss_kcol < KCOL_W'(KERNEL_COLS)) ? pending_r[iss_kcol] : 1'b0) && !(|iss_bypass);
   assign iss_first_touch = !i_iss_ext && (i_iss_blk_first || !((iss_kcol < KCOL_W'(KERNEL_COLS)) ? touched_r[iss_kcol] : 1'b0));
-  assign iss_from_ch = i_iss_ext || iss_first_touch;
+  assign iss_from_ch = !i_drain_valid && (i_iss_ext || iss_first_touch);
 
   // Pick the lowest free slot
   always_comb begin
@@ -177,8 +194,8 @@ module ym_app
   // Rotation of the stored copy, seen through a same-cycle write. The complement zc - delta
   // is formed beside delta, so that the shift network gets both from registers.
   always_comb begin
-    iss_rot = (iss_kcol < KCOL_W'(KERNEL_COLS)) ? rot_r[iss_kcol] : '0;
-    iss_app = (iss_kcol < KCOL_W'(KERNEL_COLS)) ? app_r[iss_kcol] : '0;
+    iss_rot = (rd_kcol < KCOL_W'(KERNEL_COLS)) ? rot_r[rd_kcol] : '0;
+    iss_app = (rd_kcol < KCOL_W'(KERNEL_COLS)) ? app_r[rd_kcol] : '0;
     for (int n = 0; n < 2; n++) begin
       if (iss_bypass[n]) begin
         iss_rot = wr_shift[n];
@@ -186,14 +203,14 @@ module ym_app
       end
     end
     if (iss_from_ch) begin
-      iss_delta = i_iss_shift;
-      iss_up = iss_zc - i_iss_shift;
-    end else if (i_iss_shift >= iss_rot) begin
-      iss_delta = i_iss_shift - iss_rot;
-      iss_up = iss_zc + iss_rot - i_iss_shift;
+      iss_delta = rd_shift;
+      iss_up = iss_zc - rd_shift;
+    end else if (rd_shift >= iss_rot) begin
+      iss_delta = rd_shift - iss_rot;
+      iss_up = iss_zc + iss_rot - rd_shift;
     end else begin
-      iss_delta = i_iss_shift + iss_zc - iss_rot;
-      iss_up = iss_rot - i_iss_shift;
+      iss_delta = rd_shift + iss_zc - iss_rot;
+      iss_up = iss_rot - rd_shift;
     end
   end
 
@@ -228,17 +245,17 @@ module ym_app
       rd1_valid_r <= 1'b0;
       rd1_load_r <= 1'b0;
     end else begin
-      rd1_valid_r <= iss_fire;
+      rd1_valid_r <= iss_fire || i_drain_valid;
       rd1_load_r <= iss_fire && iss_first_touch;
     end
     rd1_from_ch_r <= iss_from_ch;
     rd1_ext_r <= i_iss_ext;
     rd1_zero_r <= (i_iss_col < COL_W'(2));
     rd1_col_r <= iss_kcol;
-    rd1_delta_r <= iss_delta;
-    rd1_up_r <= iss_up;
-    rd1_tag_r <= i_iss_tag;
-    rd1_app_r <= iss_app;
+    rd1_delta_r <= (i_drain_valid && i_drain_ext) ? i_drain_shift : iss_delta;
+    rd1_up_r <= (i_drain_valid && i_drain_ext) ? i_drain_up_shift : iss_up;
+    rd1_tag_r <= rd_tag;
+    rd1_app_r <= (i_drain_valid && i_drain_ext) ? i_drain_c2v : iss_app;
   end
 
   always_comb begin
@@ -427,8 +444,6 @@ module ym_app
   // Layers whose reads are complete wait here for a write lane
   logic ready_valid_r [NUM_SLOTS];
   logic [SLOT_AW-1:0] ready_slot_r [NUM_SLOTS];
-  logic [1:0] lane_pop;
-  logic [1:0] lane_free_next;
 
   always_ff @(posedge i_clk) begin
     logic [SLOT_AW-1:0] slot_q [NUM_SLOTS];
@@ -464,218 +479,56 @@ module ym_app
   end
 
   // Write lanes
-  logic [1:0] seq_valid_r;
-  logic [SLOT_AW-1:0] seq_slot_r [2];
-  logic [DEG_W-1:0] seq_k_r [2];
+  logic lanes_busy;
 
-  for (genvar n = 0; n < 2; n++) begin : g_free
-    assign lane_free_next[n] = !seq_valid_r[n] ||
-                               (seq_k_r[n] == ((32'(seq_slot_r[n]) < NUM_SLOTS) ? slot_kdeg_r[seq_slot_r[n]] : '0) - 1'b1);
-  end
+  assign wr_valid = i_ln_valid;
 
-  assign lane_pop[0] = ready_valid_r[0] && lane_free_next[0];
-  assign lane_pop[1] = ready_valid_r[0] && lane_free_next[1] && !lane_free_next[0];
-
-  // Kernel column of each write position, from the base graph
-  logic [KCOL_W-1:0] write_col[NUM_GRAPHS][MAX_ROWS][MAX_DEG];
-
-  for (genvar g = 0; g < int'(NUM_GRAPHS); g++) begin : g_wgraph
-    for (genvar r = 0; r < int'(MAX_ROWS); r++) begin : g_wrow
-      for (genvar k = 0; k < int'(MAX_DEG); k++) begin : g_wpos
-        assign write_col[g][r][k] = KCOL_W'(ROW_COL[g][r][WRITE_SLOT[g][r][k]]);
-      end
-    end
-  end
-
-  for (genvar n = 0; n < 2; n++) begin : g_lane
-    logic [SLOT_AW-1:0] seq_slot_nxt;
-    logic [DEG_W-1:0] seq_k_nxt;
-    logic [ROW_W-1:0] seq_row_nxt;
-    logic seq_bg2_nxt;
-    logic [SLOT_W-1:0] w_pos_r;
-    logic [KCOL_W-1:0] w_col_r;
-    logic w_last;
-    logic w_tag;
-
-    // Stage meta from the second read to the write
-    logic [5:1] m_valid_r;
-    logic [5:1] m_first_r;
-    logic [5:1] m_last_r;
-    logic [5:1] m_tag_r;
-    logic [KCOL_W-1:0] m_col_r [6];
-    logic [ZC_W-1:0] m_shift_r [6];
-    logic [SLOT_AW-1:0] m_slot_r [6];
-    logic [SLOT_W-1:0] m_pos_r [6];
-    logic [ITER_CNT_W-1:0] m_iter_r [6];
-    logic [QUEUE_W-1:0] m_qidx_r [6];
-    logic [ZC_W-1:0] m_delta_r;
-    logic [ZC_W-1:0] m_up_r;
-    logic [Z_MAX*APP_W-1:0] ln1_data_r;
-
-    logic fail_r;
-    logic fail_nxt;
-    logic [ZC_W-1:0] hd_shift_r;
-    logic [ZC_W-1:0] hd_up_r;
-    logic [2:1] h_valid_r;
-    logic [2:1] h_last_r;
-    logic [2:1] h_fail_r;
-    logic [2:1] h_tag_r;
-    logic [KCOL_W-1:0] h_col_r [3];
-    logic [ITER_CNT_W-1:0] h_iter_r [3];
-    logic [QUEUE_W-1:0] h_qidx_r [3];
-
-    // Step through the layer's kernel columns in write order
-    always_ff @(posedge i_clk) begin
-      if (rst) begin
-        seq_valid_r[n] <= 1'b0;
-        seq_k_r[n] <= '0;
-      end else if (lane_pop[n]) begin
-        seq_valid_r[n] <= 1'b1;
-        seq_slot_r[n] <= ready_slot_r[0];
-        seq_k_r[n] <= '0;
-      end else if (lane_free_next[n]) begin
-        seq_valid_r[n] <= 1'b0;
-      end else begin
-        seq_k_r[n] <= seq_k_r[n] + 1'b1;
-      end
-    end
-
-    // Look the next write position up a cycle ahead, so that the column select of the APP
-    // read below comes straight from a register
-    assign seq_slot_nxt = lane_pop[n] ? ready_slot_r[0] : seq_slot_r[n];
-    assign seq_k_nxt = lane_pop[n] ? '0 :
-                       ((seq_k_r[n] < DEG_W'(MAX_DEG - 1)) ? seq_k_r[n] + 1'b1 : '0);
-    assign seq_row_nxt = (32'(seq_slot_nxt) < NUM_SLOTS) ? slot_row_r[seq_slot_nxt] : '0;
-    assign seq_bg2_nxt = (32'(seq_slot_nxt) < NUM_SLOTS) ? i_blk_ctx[slot_tag_r[seq_slot_nxt]].bg2 : 1'b0;
-
-    always_ff @(posedge i_clk) begin
-      w_pos_r <= (seq_row_nxt < ROW_W'(MAX_ROWS)) ? ((seq_k_nxt < DEG_W'(MAX_DEG)) ? WRITE_SLOT[seq_bg2_nxt][seq_row_nxt][seq_k_nxt] : '0) : '0;
-      w_col_r <= (seq_row_nxt < ROW_W'(MAX_ROWS)) ? ((seq_k_nxt < DEG_W'(MAX_DEG)) ? write_col[seq_bg2_nxt][seq_row_nxt][seq_k_nxt] : '0) : '0;
-    end
-
-    assign w_tag = (32'(seq_slot_r[n]) < NUM_SLOTS) ? slot_tag_r[seq_slot_r[n]] : 1'b0;
-    assign w_last = (seq_k_r[n] == ((32'(seq_slot_r[n]) < NUM_SLOTS) ? slot_kdeg_r[seq_slot_r[n]] : '0) - 1'b1);
-
-    // Second read of the column
-    always_ff @(posedge i_clk) begin
-      if (rst) begin
-        m_valid_r <= '0;
-      end else begin
-        m_valid_r <= {m_valid_r[4:1], seq_valid_r[n]};
-      end
-      m_first_r <= {m_first_r[4:1], seq_k_r[n] == '0};
-      m_last_r <= {m_last_r[4:1], w_last};
-      m_tag_r <= {m_tag_r[4:1], w_tag};
-      m_col_r[1] <= w_col_r;
-      m_shift_r[1] <= (32'(seq_slot_r[n]) < NUM_SLOTS) ? ((32'(w_pos_r) < MAX_DEG) ? slot_shift_r[seq_slot_r[n]][w_pos_r] : '0) : '0;
-      m_slot_r[1] <= seq_slot_r[n];
-      m_pos_r[1] <= w_pos_r;
-      m_iter_r[1] <= (32'(seq_slot_r[n]) < NUM_SLOTS) ? slot_iter_r[seq_slot_r[n]] : '0;
-      m_qidx_r[1] <= (32'(seq_slot_r[n]) < NUM_SLOTS) ? slot_qidx_r[seq_slot_r[n]] : '0;
-      for (int i = 2; i <= 5; i++) begin
-        m_col_r[i] <= m_col_r[i-1];
-        m_shift_r[i] <= m_shift_r[i-1];
-        m_slot_r[i] <= m_slot_r[i-1];
-        m_pos_r[i] <= m_pos_r[i-1];
-        m_iter_r[i] <= m_iter_r[i-1];
-        m_qidx_r[i] <= m_qidx_r[i-1];
-      end
-      m_delta_r <= (32'(seq_slot_r[n]) < NUM_SLOTS) ? ((32'(w_pos_r) < MAX_DEG) ? slot_delta_r[seq_slot_r[n]][w_pos_r] : '0) : '0;
-      m_up_r <= i_blk_ctx[w_tag].zc - ((32'(seq_slot_r[n]) < NUM_SLOTS) ? ((32'(w_pos_r) < MAX_DEG) ? slot_delta_r[seq_slot_r[n]][w_pos_r] : '0) : '0);
-      ln1_data_r <= (w_col_r < KCOL_W'(KERNEL_COLS)) ? app_r[w_col_r] : '0;
-    end
-
-    /* verilator lint_off PINCONNECTEMPTY */  // The lane carries its own valid bits
-    ym_shift #(
-      .Z_MAX(Z_MAX),
-      .WIDTH(APP_W)
-    ) u_wr_shift (
-      .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(m_valid_r[1]),
-      .i_data(ln1_data_r),
-      .i_zc(i_blk_ctx[m_tag_r[1]].zc),
-      .i_shift(m_delta_r),
-      .i_up_shift(m_up_r),
-      .o_valid(),
-      .o_data(o_ln_data[n])
-    );
-    /* verilator lint_on PINCONNECTEMPTY */
-
-    // Lane fields lead the rotated data by one cycle
-    assign o_ln_valid[n] = m_valid_r[2];
-    assign o_ln_first[n] = m_first_r[2];
-    assign o_ln_last[n] = m_last_r[2];
-    assign o_ln_pos[n] = m_pos_r[2];
-    assign o_ln_slot[n] = m_slot_r[2];
-
-    // Write back five cycles after the second read
-    assign wr_valid[n] = i_ln_valid[n];
-    assign wr_col[n] = m_col_r[5];
-    assign wr_shift[n] = m_shift_r[5];
-
-    assign fail_nxt = (m_first_r[5] ? 1'b0 : fail_r) | i_ln_parity_fail[n] |
-                      (i_ln_change[n] && ((m_col_r[5] < KCOL_W'(KERNEL_COLS)) ? written_r[lane_phase[n]][m_col_r[5]] : 1'b0));
-
-    always_ff @(posedge i_clk) begin
-      if (wr_valid[n]) fail_r <= fail_nxt;
-    end
-
-    assign lane_last[n] = m_last_r[5];
-    assign lane_slot[n] = m_slot_r[5];
-
-    // Track written columns per block and iteration parity, because the dropped speculative
-    // iteration of a block still writes while the next block runs its first iteration
-    assign lane_phase[n] = {m_tag_r[5], m_iter_r[5][0]};
-
-    // Undo the row rotation of the hard decisions
-    always_ff @(posedge i_clk) begin
-      hd_shift_r <= (m_shift_r[4] == '0) ? '0 : i_blk_ctx[m_tag_r[4]].zc - m_shift_r[4];
-      hd_up_r <= (m_shift_r[4] == '0) ? i_blk_ctx[m_tag_r[4]].zc : m_shift_r[4];
-    end
-
-    /* verilator lint_off PINCONNECTEMPTY */  // The lane carries its own valid bits
-    ym_shift #(
-      .Z_MAX(Z_MAX),
-      .WIDTH(1)
-    ) u_hd_shift (
-      .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(wr_valid[n]),
-      .i_data(i_ln_hd[n]),
-      .i_zc(i_blk_ctx[m_tag_r[5]].zc),
-      .i_shift(hd_shift_r),
-      .i_up_shift(hd_up_r),
-      .o_valid(),
-      .o_data(o_hd_data[n])
-    );
-    /* verilator lint_on PINCONNECTEMPTY */
-
-    always_ff @(posedge i_clk) begin
-      if (rst) begin
-        h_valid_r <= '0;
-      end else begin
-        h_valid_r <= {h_valid_r[1], wr_valid[n]};
-      end
-      h_last_r <= {h_last_r[1], m_last_r[5]};
-      h_fail_r <= {h_fail_r[1], fail_nxt};
-      h_tag_r <= {h_tag_r[1], m_tag_r[5]};
-      h_col_r[1] <= m_col_r[5];
-      h_col_r[2] <= h_col_r[1];
-      h_iter_r[1] <= m_iter_r[5];
-      h_iter_r[2] <= h_iter_r[1];
-      h_qidx_r[1] <= m_qidx_r[5];
-      h_qidx_r[2] <= h_qidx_r[1];
-    end
-
-    assign o_hd_valid[n] = h_valid_r[2];
-    assign o_hd_col[n] = COL_W'(h_col_r[2]);
-    assign o_hd_tag[n] = h_tag_r[2];
-    assign o_hd_iter[n] = h_iter_r[2];
-    assign o_layer_done[n] = h_valid_r[2] && h_last_r[2];
-    assign o_layer_qidx[n] = h_qidx_r[2];
-    assign o_layer_fail[n] = h_fail_r[2];
-  end
+  ym_app_lanes #(
+    .Z_MAX(Z_MAX),
+    .NUM_SLOTS(NUM_SLOTS),
+    .QUEUE_W(QUEUE_W)
+  ) u_lanes (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_srst_clear(i_srst_clear),
+    .i_blk_ctx(i_blk_ctx),
+    .i_slot_delta(slot_delta_r),
+    .i_slot_shift(slot_shift_r),
+    .i_slot_row(slot_row_r),
+    .i_slot_kdeg(slot_kdeg_r),
+    .i_slot_tag(slot_tag_r),
+    .i_slot_iter(slot_iter_r),
+    .i_slot_qidx(slot_qidx_r),
+    .i_ready_valid(ready_valid_r[0]),
+    .i_ready_slot(ready_slot_r[0]),
+    .o_lane_pop(lane_pop),
+    .i_app(app_r),
+    .i_written_clear(iss_fire && i_iss_first && i_iss_iter_first),
+    .i_written_phase({i_iss_tag, i_iss_iter[0]}),
+    .o_ln_valid(o_ln_valid),
+    .o_ln_first(o_ln_first),
+    .o_ln_last(o_ln_last),
+    .o_ln_pos(o_ln_pos),
+    .o_ln_slot(o_ln_slot),
+    .o_ln_data(o_ln_data),
+    .i_ln_valid(i_ln_valid),
+    .i_ln_hd(i_ln_hd),
+    .i_ln_change(i_ln_change),
+    .i_ln_parity_fail(i_ln_parity_fail),
+    .o_wr_col(wr_col),
+    .o_wr_shift(wr_shift),
+    .o_lane_last(lane_last),
+    .o_lane_slot(lane_slot),
+    .o_hd_valid(o_hd_valid),
+    .o_hd_col(o_hd_col),
+    .o_hd_data(o_hd_data),
+    .o_hd_tag(o_hd_tag),
+    .o_hd_iter(o_hd_iter),
+    .o_layer_done(o_layer_done),
+    .o_layer_qidx(o_layer_qidx),
+    .o_layer_fail(o_layer_fail),
+    .o_busy(lanes_busy)
+  );
 
   // Free a slot after its last write
   always_comb begin
@@ -707,24 +560,17 @@ module ym_app
     end
   end
 
-  // Track pending, touched and written columns
+  // Track pending and touched columns
   always_ff @(posedge i_clk) begin
     if (rst) begin
       pending_r <= '0;
       touched_r <= '0;
-      for (int i = 0; i < 4; i++) written_r[i] <= '0;
     end else begin
       logic [KERNEL_COLS-1:0] pending;
-      logic [KERNEL_COLS-1:0] written [4];
       pending = pending_r;
-      written = written_r;
       for (int n = 0; n < 2; n++) begin
-        if (wr_valid[n]) begin
-          pending[wr_col[n]] = 1'b0;
-          written[lane_phase[n]][wr_col[n]] = 1'b1;
-        end
+        if (wr_valid[n]) pending[wr_col[n]] = 1'b0;
       end
-      if (iss_fire && i_iss_first && i_iss_iter_first) written[{i_iss_tag, i_iss_iter[0]}] = '0;
       if (iss2_fire && !i_iss2_ext) pending[iss2_kcol] = 1'b1;
       if (iss_fire && !i_iss_ext) begin
         pending[iss_kcol] = 1'b1;
@@ -733,14 +579,10 @@ module ym_app
         touched_r <= '0;
       end
       pending_r <= pending;
-      written_r <= written;
     end
   end
 
-  assign o_busy = (|pending_r) || (|seq_valid_r) || rd1_valid_r || ready_valid_r[0] ||
-                  rd2_busy ||
-                  (|g_lane[0].m_valid_r) || (|g_lane[1].m_valid_r) ||
-                  (|g_lane[0].h_valid_r) || (|g_lane[1].h_valid_r);
+  assign o_busy = (|pending_r) || rd1_valid_r || ready_valid_r[0] || rd2_busy || lanes_busy;
 
 `ifndef SYNTHESIS
   // No kernel column is read while a write to it is pending, unless bypassed
@@ -760,9 +602,6 @@ module ym_app
   assert property (@(posedge i_clk) disable iff (rst) wr_valid[0] |-> pending_r[wr_col[0]]);
   a_write_pending1 :
   assert property (@(posedge i_clk) disable iff (rst) wr_valid[1] |-> pending_r[wr_col[1]]);
-  // A lane takes a layer only when it is free
-  a_lane_pop :
-  assert property (@(posedge i_clk) disable iff (rst) !(lane_pop[0] && lane_pop[1]));
   // The ready queue never overflows
   a_ready_room :
   assert property (@(posedge i_clk) disable iff (rst)
@@ -773,19 +612,20 @@ module ym_app
   // The stall only depends on issue fields
   a_issue_hold :
   assert property (@(posedge i_clk) disable iff (rst) !rst && i_iss_valid && o_iss_stall |=> i_iss_valid);
-  // Column and slot indexes stay inside their tables
+  // The drain reads only a settled array, while nothing issues
+  a_drain_alone :
+  assert property (@(posedge i_clk) disable iff (rst)
+    i_drain_valid |-> !i_iss_fire && (pending_r == '0) && (wr_valid == '0) && !rd1_load_r);
+  a_drain_col_range :
+  assert property (@(posedge i_clk) disable iff (rst)
+    i_drain_valid && !i_drain_ext |-> (i_drain_col >= COL_W'(2)) && (i_drain_col < COL_W'(KERNEL_COLS)));
+  // Column indexes stay inside their tables
   a_iss_col_range :
   assert property (@(posedge i_clk) disable iff (rst)
     iss_fire && !i_iss_ext |-> (32'(iss_kcol) < KERNEL_COLS));
   a_iss2_col_range :
   assert property (@(posedge i_clk) disable iff (rst)
     iss2_fire && !i_iss2_ext |-> (32'(iss2_kcol) < KERNEL_COLS));
-  for (genvar n = 0; n < 2; n++) begin : g_lane_checks
-    a_seq_slot_range :
-    assert property (@(posedge i_clk) disable iff (rst) seq_valid_r[n] |-> (32'(seq_slot_r[n]) < NUM_SLOTS));
-    a_wr_col_range :
-    assert property (@(posedge i_clk) disable iff (rst) wr_valid[n] |-> (32'(wr_col[n]) < KERNEL_COLS));
-  end
 `endif
 
 endmodule

@@ -56,7 +56,14 @@ module ym_cnu
   output logic [Z_MAX*APP_W-1:0] o_ln_app [2],
   output logic [Z_MAX-1:0] o_ln_hd [2],
   output logic [1:0] o_ln_change,
-  output logic [1:0] o_ln_parity_fail
+  output logic [1:0] o_ln_parity_fail,
+
+  // Extension c2v of the soft-output drain, in the row frame two cycles after the read
+  input  logic i_drain_re,
+  input  logic [ROW_W-1:0] i_drain_row,
+  input  logic i_drain_tag,
+  input  logic [SLOT_W-1:0] i_drain_pos,
+  output logic [Z_MAX*APP_W-1:0] o_drain_c2v
 );
 
   localparam int unsigned SLOT_AW = $clog2(NUM_SLOTS);
@@ -64,6 +71,8 @@ module ym_cnu
   localparam int unsigned MAG_W = LLR_W - 1;
   localparam int unsigned MAG_STORE_W = $clog2(C2V_MAX + 1);
   localparam int unsigned REC_W = 2 * MAG_STORE_W + SLOT_W;
+  // A stored lane also keeps the sign of the extension column's c2v
+  localparam int unsigned STORE_W = REC_W + 1;
   localparam int unsigned NUM_ISSUE = DUAL_ISSUE ? 2 : 1;
   localparam int unsigned ISSUE_W = (NUM_ISSUE > 1) ? $clog2(NUM_ISSUE) : 1;
   localparam int unsigned HOLD_AW = $clog2(MAX_DEG);
@@ -172,10 +181,11 @@ module ym_cnu
   logic [MAX_ROWS-1:0] rec_tag_r;
   logic rec_we;
   logic [ROW_W-1:0] rec_waddr;
-  logic [Z_MAX*REC_W-1:0] rec_wdata;
-  logic [Z_MAX*REC_W-1:0] rec_rdata;
+  logic [Z_MAX*STORE_W-1:0] rec_wdata;
+  logic [Z_MAX*STORE_W-1:0] rec_rdata;
   logic rec_re;
   logic [ROW_W-1:0] rec_raddr;
+  logic rec_tag;
   logic rec_read_r;
   logic [ROW_W-1:0] rec_raddr_r;
   logic [2:1] rec_ok_r;
@@ -185,11 +195,17 @@ module ym_cnu
   always_comb begin
     rec_re = 1'b0;
     rec_raddr = rd_row[0];
+    rec_tag = i_rd_tag;
     for (int s = 0; s < int'(NUM_ISSUE); s++) begin
       if (rd_fire[s] && rd_first[s]) begin
         rec_re = 1'b1;
         rec_raddr = rd_row[s];
       end
+    end
+    if (i_drain_re) begin
+      rec_re = 1'b1;
+      rec_raddr = i_drain_row;
+      rec_tag = i_drain_tag;
     end
   end
 
@@ -202,14 +218,14 @@ module ym_cnu
       rec_read_r <= rec_re;
     end
     rec_raddr_r <= rec_raddr;
-    rec_ok_r[1] <= (rec_raddr < ROW_W'(MAX_ROWS)) ? rec_valid_r[rec_raddr] && (rec_tag_r[rec_raddr] == i_rd_tag) : 1'b0;
+    rec_ok_r[1] <= (rec_raddr < ROW_W'(MAX_ROWS)) ? rec_valid_r[rec_raddr] && (rec_tag_r[rec_raddr] == rec_tag) : 1'b0;
     rec_ok_r[2] <= rec_ok_r[1];
   end
 
   // Keep the RAM ports idle during reset, because their enables come from registers that
   // hold power-up values until the first reset edge
   ym_ram_1r1w #(
-    .WIDTH(Z_MAX * REC_W),
+    .WIDTH(Z_MAX * STORE_W),
     .DEPTH(MAX_ROWS)
   ) u_rec_store (
     .i_clk(i_clk),
@@ -223,7 +239,14 @@ module ym_cnu
 
   // A row without a record of this block starts from zero
   always_comb begin
-    for (int l = 0; l < int'(Z_MAX); l++) rec_old[l] = rec_ok_r[2] ? rec_t'(rec_rdata[l*REC_W+:REC_W]) : '0;
+    for (int l = 0; l < int'(Z_MAX); l++) rec_old[l] = rec_ok_r[2] ? rec_t'(rec_rdata[l*STORE_W+:REC_W]) : '0;
+  end
+
+  // Rebuild the extension c2v for the drain. A row that never ran in the block reads as zero.
+  always_comb begin
+    for (int l = 0; l < int'(Z_MAX); l++) begin
+      o_drain_c2v[l*APP_W+:APP_W] = APP_W'(c2v_value(rec_old[l], rec_rdata[l*STORE_W+REC_W], i_drain_pos));
+    end
   end
 
   // Sign stores, one bank per write lane and issue slot. A row issues from the same slot in
@@ -504,8 +527,15 @@ module ym_cnu
   assign rec_we = fin_valid_r;
   assign rec_waddr = (32'(fin_slot_r) < NUM_SLOTS) ? slot_row_r[fin_slot_r] : '0;
 
+  // Store the sign of the extension c2v beside the record, the sign product against the
+  // extension column's channel value. Core rows store a sign that is never read.
   always_comb begin
-    for (int l = 0; l < int'(Z_MAX); l++) rec_wdata[l*REC_W+:REC_W] = fin_rec[l];
+    for (int l = 0; l < int'(Z_MAX); l++) begin
+      rec_wdata[l*STORE_W+:STORE_W] = {
+        fin_acc[l].sign ^ ((32'(fin_slot_r) < NUM_SLOTS) ? slot_ext_r[fin_slot_r][l*CH_W+CH_W-1] : 1'b0),
+        fin_rec[l]
+      };
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -710,6 +740,10 @@ module ym_cnu
   assert property (@(posedge i_clk) disable iff (rst) fin_valid_r |-> (32'(fin_slot_r) < NUM_SLOTS));
   a_ext_slot_range :
   assert property (@(posedge i_clk) disable iff (rst) ext_valid_r |-> (32'(ext_slot_r) < NUM_SLOTS));
+  // The drain reads records only while no layer starts
+  a_drain_alone :
+  assert property (@(posedge i_clk) disable iff (rst)
+    i_drain_re |-> !(rd_fire[0] && rd_first[0]) && !(rd_fire[NUM_ISSUE-1] && rd_first[NUM_ISSUE-1]) && !rec_we);
 `endif
 
 

@@ -39,6 +39,15 @@ module ym_dec
   output logic [4:0] o_dec_col_index,
   output logic o_dec_col_last,
 
+  // Soft-output export
+  output logic o_soft_req,
+  output ym_cb_ctx_t o_soft_ctx,
+  input  logic i_soft_grant,
+  output logic o_soft_col_valid,
+  output logic [Z_MAX*LLR_W-1:0] o_soft_col_data,
+  output logic [COL_W-1:0] o_soft_col_index,
+  output logic o_soft_col_last,
+
   // Iteration budget
   input  logic [TIME_W-1:0] i_time,
   input  logic [RESV_W-1:0] i_reserve,
@@ -141,6 +150,39 @@ module ym_dec
   logic sched_busy;
   logic app_busy;
   logic term_busy;
+  logic drain_busy;
+
+  // Soft-output drain
+  logic soft_end;
+  logic soft_end_tag;
+  logic drain_done;
+  logic drain_release;
+  logic drain_release_side;
+  logic sched_release;
+  logic sched_release_side;
+  logic drain_rec_re;
+  logic [ROW_W-1:0] drain_rec_row;
+  logic drain_rec_tag;
+  logic [SLOT_W-1:0] drain_rec_pos;
+  logic [Z_MAX*APP_W-1:0] drain_c2v;
+  logic drain_rd_valid;
+  logic drain_rd_ext;
+  logic [COL_W-1:0] drain_rd_col;
+  logic drain_rd_tag;
+  logic [ZC_W-1:0] drain_rd_shift;
+  logic [ZC_W-1:0] drain_rd_up_shift;
+  logic app_ch_rd0_en;
+  logic app_ch_rd0_side;
+  logic [COL_W-1:0] app_ch_rd0_col;
+  logic app_ch_rd1_en;
+  logic app_ch_rd1_side;
+  logic [COL_W-1:0] app_ch_rd1_col;
+  logic drain_ch_rd0_en;
+  logic drain_ch_rd0_side;
+  logic [COL_W-1:0] drain_ch_rd0_col;
+  logic drain_ch_rd1_en;
+  logic drain_ch_rd1_side;
+  logic [COL_W-1:0] drain_ch_rd1_col;
 
   ym_sched #(
     .SIGN_DEPTH(SIGN_DEPTH),
@@ -189,9 +231,14 @@ module ym_dec
     .i_flush_valid(flush_valid),
     .i_flush_tag(flush_tag),
     .i_handed_off(handed_off),
+    .i_verdict_valid(o_iter_done),
+    .i_verdict_tag(flush_tag),
+    .o_soft_end(soft_end),
+    .o_soft_end_tag(soft_end_tag),
+    .i_drain_done(drain_done),
     .i_side_complete(i_side_complete),
-    .o_dec_release(o_dec_release),
-    .o_dec_release_side(o_dec_release_side),
+    .o_dec_release(sched_release),
+    .o_dec_release_side(sched_release_side),
     .i_time(i_time),
     .i_reserve(i_reserve),
     .o_budget_slot(o_budget_slot),
@@ -238,17 +285,24 @@ module ym_dec
     .i_iss2_kdeg(iss2_kdeg),
     .i_iss2_first(iss2_first),
     .i_iss2_last(iss2_last),
+    .i_drain_valid(drain_rd_valid),
+    .i_drain_ext(drain_rd_ext),
+    .i_drain_col(drain_rd_col),
+    .i_drain_tag(drain_rd_tag),
+    .i_drain_shift(drain_rd_shift),
+    .i_drain_up_shift(drain_rd_up_shift),
+    .i_drain_c2v(drain_c2v),
     .o_rd_slot(rd_slot),
     .o_rd_data(rd_data),
     .o_rd2_slot(rd2_slot),
     .o_rd2_data(rd2_data),
-    .o_ch_rd0_en(o_ch_rd0_en),
-    .o_ch_rd0_side(o_ch_rd0_side),
-    .o_ch_rd0_col(o_ch_rd0_col),
+    .o_ch_rd0_en(app_ch_rd0_en),
+    .o_ch_rd0_side(app_ch_rd0_side),
+    .o_ch_rd0_col(app_ch_rd0_col),
     .i_ch_rd0_data(i_ch_rd0_data),
-    .o_ch_rd1_en(o_ch_rd1_en),
-    .o_ch_rd1_side(o_ch_rd1_side),
-    .o_ch_rd1_col(o_ch_rd1_col),
+    .o_ch_rd1_en(app_ch_rd1_en),
+    .o_ch_rd1_side(app_ch_rd1_side),
+    .o_ch_rd1_col(app_ch_rd1_col),
     .i_ch_rd1_data(i_ch_rd1_data),
     .o_ln_valid(ln_valid),
     .o_ln_first(ln_first),
@@ -316,7 +370,12 @@ module ym_dec
     .o_ln_app(ln_app),
     .o_ln_hd(ln_hd),
     .o_ln_change(ln_change),
-    .o_ln_parity_fail(ln_parity_fail)
+    .o_ln_parity_fail(ln_parity_fail),
+    .i_drain_re(drain_rec_re),
+    .i_drain_row(drain_rec_row),
+    .i_drain_tag(drain_rec_tag),
+    .i_drain_pos(drain_rec_pos),
+    .o_drain_c2v(drain_c2v)
   );
 
   ym_term #(
@@ -363,6 +422,65 @@ module ym_dec
     .o_busy(term_busy)
   );
 
+  ym_drain #(
+    .Z_MAX(Z_MAX)
+  ) u_drain (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_srst_clear(i_srst_clear),
+    .i_blk_ctx(blk_ctx),
+    .i_blk_side(blk_side),
+    .i_blk_take(i_dec_blk_valid && o_dec_blk_ready),
+    .i_blk_active(i_dec_blk.active_ext),
+    .i_blk_start(blk_start),
+    .i_blk_start_tag(blk_start_tag),
+    .i_end_valid(soft_end),
+    .i_end_tag(soft_end_tag),
+    .i_app_idle(!app_busy),
+    .i_side_complete(i_side_complete),
+    .o_done(drain_done),
+    .o_release(drain_release),
+    .o_release_side(drain_release_side),
+    .o_soft_req(o_soft_req),
+    .o_soft_ctx(o_soft_ctx),
+    .i_soft_grant(i_soft_grant),
+    .o_rec_re(drain_rec_re),
+    .o_rec_row(drain_rec_row),
+    .o_rec_tag(drain_rec_tag),
+    .o_rec_pos(drain_rec_pos),
+    .o_rd_valid(drain_rd_valid),
+    .o_rd_ext(drain_rd_ext),
+    .o_rd_col(drain_rd_col),
+    .o_rd_tag(drain_rd_tag),
+    .o_rd_shift(drain_rd_shift),
+    .o_rd_up_shift(drain_rd_up_shift),
+    .i_rd_data(rd_data),
+    .o_ch_rd0_en(drain_ch_rd0_en),
+    .o_ch_rd0_side(drain_ch_rd0_side),
+    .o_ch_rd0_col(drain_ch_rd0_col),
+    .i_ch_rd0_data(i_ch_rd0_data),
+    .o_ch_rd1_en(drain_ch_rd1_en),
+    .o_ch_rd1_side(drain_ch_rd1_side),
+    .o_ch_rd1_col(drain_ch_rd1_col),
+    .i_ch_rd1_data(i_ch_rd1_data),
+    .o_col_valid(o_soft_col_valid),
+    .o_col_data(o_soft_col_data),
+    .o_col_index(o_soft_col_index),
+    .o_col_last(o_soft_col_last),
+    .o_busy(drain_busy)
+  );
+
+  // Share the channel-buffer ports and the side release with the drain, which never meets
+  // the layer pipeline on them
+  assign o_ch_rd0_en = app_ch_rd0_en || drain_ch_rd0_en;
+  assign o_ch_rd0_side = drain_ch_rd0_en ? drain_ch_rd0_side : app_ch_rd0_side;
+  assign o_ch_rd0_col = drain_ch_rd0_en ? drain_ch_rd0_col : app_ch_rd0_col;
+  assign o_ch_rd1_en = app_ch_rd1_en || drain_ch_rd1_en;
+  assign o_ch_rd1_side = drain_ch_rd1_en ? drain_ch_rd1_side : app_ch_rd1_side;
+  assign o_ch_rd1_col = drain_ch_rd1_en ? drain_ch_rd1_col : app_ch_rd1_col;
+  assign o_dec_release = sched_release || drain_release;
+  assign o_dec_release_side = drain_release ? drain_release_side : sched_release_side;
+
   // Circulants issued by each slot. The layers of a pair start in different cycles, so the
   // layer queue takes one entry per cycle.
   assign iss_fire0 = iss_fire && (!DUAL_ISSUE || iss_act[0]);
@@ -371,7 +489,7 @@ module ym_dec
   assign q_iter_last = (iss_fire1 && iss2_first) ? iss2_iter_last : iss_iter_last;
 
   assign o_issue = iss_fire && i_rst_n && !i_srst_clear;
-  assign o_busy = sched_busy || app_busy || term_busy;
+  assign o_busy = sched_busy || app_busy || term_busy || drain_busy;
 
 `ifndef SYNTHESIS
   // Kernel and extension reads never meet, because a pair only runs after the core rows
@@ -381,6 +499,14 @@ module ym_dec
   a_rd1_complete :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst_clear)
     o_ch_rd1_en |-> i_side_complete[o_ch_rd1_side]);
+  // The drain shares no port or release with the layer pipeline in a cycle
+  a_drain_ports :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst_clear)
+    !(drain_ch_rd0_en && app_ch_rd0_en) && !(drain_ch_rd1_en && app_ch_rd1_en) &&
+    !(drain_release && sched_release));
+  a_drain_no_issue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_srst_clear)
+    (drain_rd_valid || drain_rec_re || drain_ch_rd0_en || drain_ch_rd1_en) |-> !iss_fire);
 `endif
 
 endmodule

@@ -60,6 +60,13 @@ module ym_sched
   input  logic i_flush_valid,
   input  logic i_flush_tag,
   input  logic [1:0] i_handed_off,
+  input  logic i_verdict_valid,
+  input  logic i_verdict_tag,
+
+  // Soft-output drain of an ended soft_en block
+  output logic o_soft_end,
+  output logic o_soft_end_tag,
+  input  logic i_drain_done,
 
   // Channel-buffer side state and release
   input  logic [1:0] i_side_complete,
@@ -80,120 +87,22 @@ module ym_sched
 );
 
   localparam int unsigned SIGN_AW = $clog2(SIGN_DEPTH);
-  localparam int unsigned POS_W = ROW_W;
-  localparam int unsigned POS_SPAN = 1 << POS_W;
   localparam int unsigned MIN_GROUP_LEN = 3;
-  localparam int unsigned SUM_GROUPS = 6;
-  localparam int unsigned SUM_SPAN = (MAX_ROWS + SUM_GROUPS - 1) / SUM_GROUPS;
-  localparam int unsigned SPAN_W = 16;
 
-  // Sum the kernel degrees of the rows above a row
-  function automatic logic [SIGN_AW-1:0] sign_base(input logic graph, input int unsigned row);
-    int unsigned sum;
-    sum = 0;
-    for (int unsigned r = 0; r < row; r++) sum += 32'(ROW_KERNEL_DEG[graph][r]);
-    return SIGN_AW'(sum);
-  endfunction
+  // Row and degree at the first layer position of each graph
+  logic [ROW_W-1:0] first_row[NUM_GRAPHS];
+  logic [DEG_W-1:0] first_deg[NUM_GRAPHS];
 
-  // Sign-store address of the first circulant of each row
-  logic [SIGN_AW-1:0] row_base[NUM_GRAPHS][MAX_ROWS];
-
-  for (genvar g = 0; g < int'(NUM_GRAPHS); g++) begin : g_base_graph
-    for (genvar r = 0; r < int'(MAX_ROWS); r++) begin : g_base_row
-      localparam logic [SIGN_AW-1:0] BASE = sign_base(1'(g), r);
-      assign row_base[g][r] = BASE;
-    end
-  end
-
-  // Row and degree at each layer position. The tables span every value of a position index,
-  // and the unused positions read as zero.
-  logic [ROW_W-1:0] pos_row [NUM_GRAPHS][POS_SPAN];
-  logic [DEG_W-1:0] pos_deg [NUM_GRAPHS][POS_SPAN];
-
-  // Cost of each layer position in T_iter, after an active and after an inactive position,
-  // from the stall tables of the build's schedule. Position 0 is charged the wrap count of
-  // the row at the last active position instead.
-  localparam int unsigned SCHEDULE = DUAL_ISSUE ? 1 : 0;
-
-  logic [T_ITER_W-1:0] pos_cost_near [NUM_GRAPHS][POS_SPAN];
-  logic [T_ITER_W-1:0] pos_cost_far [NUM_GRAPHS][POS_SPAN];
-  logic [STALL_W-1:0] pos_wrap [NUM_GRAPHS][POS_SPAN];
-
-  for (genvar g = 0; g < int'(NUM_GRAPHS); g++) begin : g_pos_graph
-    for (genvar p = 0; p < int'(POS_SPAN); p++) begin : g_pos
-      if (p < int'(NUM_ROWS[g])) begin : g_used
-        assign pos_row[g][p] = LAYER_ROW[g][p];
-        assign pos_deg[g][p] = ROW_DEG[g][LAYER_ROW[g][p]];
-        assign pos_wrap[g][p] = ITER_STALL_WRAP[SCHEDULE][g][LAYER_ROW[g][p]];
-        if (p == 0) begin : g_first
-          assign pos_cost_near[g][p] = T_ITER_W'(ROW_DEG[g][LAYER_ROW[g][p]]);
-          assign pos_cost_far[g][p] = T_ITER_W'(ROW_DEG[g][LAYER_ROW[g][p]]);
-        end else begin : g_later
-          assign pos_cost_near[g][p] = T_ITER_W'(ROW_DEG[g][LAYER_ROW[g][p]]) +
-                                       T_ITER_W'(ITER_STALL_NEAR[SCHEDULE][g][LAYER_ROW[g][p]]);
-          assign pos_cost_far[g][p] = T_ITER_W'(ROW_DEG[g][LAYER_ROW[g][p]]) +
-                                      T_ITER_W'(ITER_STALL_FAR[SCHEDULE][g][LAYER_ROW[g][p]]);
-        end
-      end else begin : g_unused
-        assign pos_row[g][p] = '0;
-        assign pos_deg[g][p] = '0;
-        assign pos_wrap[g][p] = '0;
-        assign pos_cost_near[g][p] = '0;
-        assign pos_cost_far[g][p] = '0;
-      end
-    end
-  end
-
-  localparam int unsigned COLS = BG1_COLS;
-
-  // Columns of a row as a bit map
-  function automatic logic [COLS-1:0] row_columns(input logic graph, input logic [ROW_W-1:0] row);
-    logic [COLS-1:0] map;
-    map = '0;
-    for (int i = 0; i < int'(MAX_DEG); i++) begin
-      if (i < int'(ROW_DEG[graph][row])) map[ROW_COL[graph][row][i]] = 1'b1;
-    end
-    return map;
-  endfunction
-
-  // Extension layers that share no column, by graph and layer position. This is the test of
-  // the package's disjoint_rows, formed from one column map per row because evaluating
-  // disjoint_rows for every row takes the linter and the simulator minutes. The maps are
-  // constant, so the table reduces to constants.
-  logic [POS_SPAN-1:0] pos_disjoint[NUM_GRAPHS][POS_SPAN];
-
-  // An extension row at a layer position
-  function automatic bit ext_position(input logic graph, input logic [POS_W-1:0] pos);
-    return LAYER_ROW[graph][pos] >= ROW_W'(CORE_ROWS);
-  endfunction
-
-  if (DUAL_ISSUE) begin : g_disjoint
-    logic [COLS-1:0] pos_map[NUM_GRAPHS][MAX_ROWS];
-
-    for (genvar g = 0; g < int'(NUM_GRAPHS); g++) begin : g_graph
-      for (genvar p = 0; p < int'(POS_SPAN); p++) begin : g_pos
-        if (p < int'(NUM_ROWS[g])) begin : g_used
-          assign pos_map[g][p] = row_columns(1'(g), LAYER_ROW[g][p]);
-          for (genvar o = 0; o < int'(NUM_ROWS[g]); o++) begin : g_other
-            localparam bit EXT = ext_position(1'(g), POS_W'(p)) && ext_position(1'(g), POS_W'(o)) && (p != o);
-            assign pos_disjoint[g][p][o] = EXT && ((pos_map[g][p] & pos_map[g][o]) == '0);
-          end
-          assign pos_disjoint[g][p][POS_SPAN-1:NUM_ROWS[g]] = '0;
-        end else begin : g_unused
-          if (p < int'(MAX_ROWS)) begin : g_no_row
-            assign pos_map[g][p] = '0;
-          end
-          assign pos_disjoint[g][p] = '0;
-        end
-      end
-    end
-  end else begin : g_no_pairs
-    assign pos_disjoint = '{default: '0};
+  for (genvar g = 0; g < int'(NUM_GRAPHS); g++) begin : g_first_graph
+    assign first_row[g] = LAYER_ROW[g][0];
+    assign first_deg[g] = ROW_DEG[g][LAYER_ROW[g][0]];
   end
 
   // Next block
-  logic nxt_valid_r;
-  ym_dec_blk_t nxt_r;
+  logic blk_next_valid;
+  /* verilator lint_off UNUSEDSIGNAL */  // The whole block is latched in the intake
+  ym_dec_blk_t blk_next;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [1:0] nxt_pre;
 
   // Generator state. A group is one layer, or under dual issue a pair of layers whose second
@@ -201,16 +110,16 @@ module ym_sched
   // first reads and last reads of a pair never meet in one cycle.
   logic gen_active_r;
   logic gen_tag_r;
-  logic gen_bg2_r;
-  logic [ILS_W-1:0] gen_ils_r;
-  logic [2:0] gen_exp_r;
-  logic [3:0] gen_base_r;
-  logic [ITER_CNT_W-1:0] gen_limit_r;
-  logic [1:0] gen_pre_r;
+  logic blk_bg2;
+  logic [ILS_W-1:0] blk_ils;
+  logic [2:0] blk_exp;
+  logic [3:0] blk_base;
+  logic [ITER_CNT_W-1:0] blk_limit;
+  logic [1:0] blk_pre;
   logic gen_in_pre_r;
-  logic gen_et_r;
-  logic [MAX_ROWS-1:0] gen_act_r;
-  logic [MAX_ROWS-1:0] gen_core_r;
+  logic blk_early_term;
+  logic [MAX_ROWS-1:0] blk_act;
+  logic [MAX_ROWS-1:0] blk_core;
   logic [ITER_CNT_W-1:0] gen_iter_r;
   logic [ROW_W-1:0] gen_row_r;
   logic [DEG_W-1:0] gen_deg_r;
@@ -225,34 +134,28 @@ module ym_sched
   logic gen_ext_r;
   logic gen_last_r;
   logic gen_hold;
+  logic gen_wait;
   logic gen_drop;
-  logic [1:0] flush_r;
+  logic [1:0] flush;
+
+  // No speculation for soft_en blocks, and no block start until an ended one is drained
+  logic gen_soft_r;
+  logic [1:0] verdict;
+  logic soft_hold;
 
   // Budget state of the block being generated
   logic gen_budget_en_r;
-  logic [ITER_CNT_W-1:0] gen_stop_from_r;
+  logic [ITER_CNT_W-1:0] blk_stop_from;
   logic budget_stop;
-  logic [1:0] stop_r;
-  logic [ITER_CNT_W-1:0] stop_iter_r [2];
-  logic [SLOT_IDX_W-1:0] budget_slot_r;
-  logic budget_start_r;
-  logic [BLK_AFTER_W-1:0] budget_after_r;
 
-  // Active positions after the current group, and the next group one group ahead
-  logic [MAX_ROWS-1:0] rem_r;
+  // Active positions of a block's first iteration, and the next group one group ahead
   logic [MAX_ROWS-1:0] first_map;
-  logic [POS_W-1:0] next_pos_r;
-  logic [POS_W-1:0] next2_pos_r;
-  logic next2_valid_r;
-  logic next3_valid_r;
-  logic [1:0] look_stage_r;
   logic [ROW_W-1:0] look_row_r [2];
   logic [DEG_W-1:0] look_deg_r [2];
   logic look_pair_r;
   logic [DEG_W-1:0] look_len_r;
   logic look_ext_r;
   logic look_last_r;
-  logic [MAX_ROWS-1:0] look_rest_r;
 
   // Pipeline stages
   logic adv;
@@ -296,19 +199,6 @@ module ym_sched
   part_t rom_part_r [2];
   part_t mod_part_r [2];
 
-  logic [SLOT_W-1:0] rom_slot_r [2];
-  logic [COL_W-1:0] rom_col_r [2];
-  logic [ZC_W-1:0] rom_value_r [2];
-  logic [DEG_W-1:0] rom_kdeg_r [2];
-  logic [SIGN_AW-1:0] rom_sign_r [2];
-
-  logic [SLOT_W-1:0] mod_slot_r [2];
-  logic [COL_W-1:0] mod_col_r [2];
-  logic [ZC_W-1:0] mod_low_r [2];
-  logic [ZC_W-1:0] mod_rem_r [2];
-  logic [DEG_W-1:0] mod_kdeg_r [2];
-  logic [SIGN_AW-1:0] mod_sign_r [2];
-
   logic [SLOT_W-1:0] iss_slot_r [2];
   logic [COL_W-1:0] iss_col_r [2];
   logic [ZC_W-1:0] iss_shift_r [2];
@@ -323,94 +213,36 @@ module ym_sched
   logic gen_blk_end;
   logic gen_start;
 
-  logic [1:0] release_pipe_r;
-  logic [1:0] release_side_r;
-  logic drop_wait_r;
-  logic drop_tag_r;
-  logic drop_side_r;
-  logic drop_done;
+  logic drop_wait;
 
   // Block parameter bank
-  ym_cb_ctx_t ctx_r [2];
-  logic side_r [2];
+  ym_cb_ctx_t blk_ctx [2];
+  logic blk_side [2];
 
   assign rst = !i_rst_n || i_srst_clear;
-
-  // Accept the next block into a holding register
-  assign o_dec_blk_ready = !nxt_valid_r && i_rst_n && !i_srst_clear;
 
   // Hold an extension group at its first circulant while the side still loads. A block that
   // passed meanwhile ends there without another circulant.
   assign gen_hold = gen_active_r && gen_ext_r && (gen_k_r == '0) &&
-                    !i_side_complete[side_r[gen_tag_r]];
-  assign gen_drop = gen_hold && flush_r[gen_tag_r];
+                    !i_side_complete[blk_side[gen_tag_r]];
 
-  // Start a block when the generator is free or ends its block now
+  // Hold the first circulant of each later iteration of a soft_en block with early termination
+  // until the previous verdict is known, because a speculative iteration would overwrite the
+  // state that the drain exports. A passing verdict ends the block there.
+  assign gen_wait = gen_active_r && gen_soft_r && blk_early_term && gen_iter_first_r && (gen_k_r == '0) &&
+                    !gen_blk_first_r && (!verdict[gen_tag_r] || flush[gen_tag_r]);
+  assign gen_drop = (gen_hold || gen_wait) && flush[gen_tag_r];
+
+  // Start a block when the generator is free or ends its block now. A soft_en block keeps
+  // the next one out until its drain is done.
   assign gen_len = DUAL_ISSUE ? gen_len_r : gen_deg_r;
-  assign gen_emit = gen_active_r && adv && !gen_hold;
+  assign gen_emit = gen_active_r && adv && !gen_hold && !gen_wait;
   assign gen_layer_end = gen_emit && (gen_k_r == gen_len - 1'b1);
   assign gen_blk_end = gen_layer_end &&
-                       (flush_r[gen_tag_r] || (gen_last_r && (gen_iter_r == gen_limit_r)) || budget_stop);
-  assign gen_start = nxt_valid_r && (!gen_active_r || gen_blk_end || gen_drop) && adv;
+                       (flush[gen_tag_r] || (gen_last_r && (gen_iter_r == blk_limit)) || budget_stop);
+  assign gen_start = blk_next_valid && !soft_hold && adv &&
+                     (!gen_active_r || ((gen_blk_end || gen_drop) && !gen_soft_r));
 
-  // Find the active layer positions of a block
-  function automatic logic [MAX_ROWS-1:0] active_positions(input logic bg2,
-                                                           input logic [EXT_ROWS-1:0] active_ext);
-    logic [MAX_ROWS-1:0] map[NUM_GRAPHS];
-    for (int g = 0; g < int'(NUM_GRAPHS); g++) begin
-      for (int p = 0; p < int'(MAX_ROWS); p++) begin
-        map[g][p] = 1'b0;
-        if (p < int'(NUM_ROWS[g])) begin
-          if (LAYER_ROW[g][p] < ROW_W'(CORE_ROWS)) map[g][p] = 1'b1;
-          else map[g][p] = active_ext[int'(LAYER_ROW[g][p])-int'(CORE_ROWS)];
-        end
-      end
-    end
-    return bg2 ? map[1] : map[0];
-  endfunction
-
-  // Find the core-row layer positions of a graph
-  function automatic logic [MAX_ROWS-1:0] core_positions(input logic bg2);
-    logic [MAX_ROWS-1:0] map;
-    for (int p = 0; p < int'(MAX_ROWS); p++) begin
-      map[p] = (p < int'(NUM_ROWS[bg2])) && (LAYER_ROW[bg2][p] < ROW_W'(CORE_ROWS));
-    end
-    return map;
-  endfunction
-
-  // Decompose Zc into a 2^j
-  function automatic logic [2:0] zc_exp(input logic [ZC_W-1:0] zc, input logic [ILS_W-1:0] ils);
-    logic [2:0] exp;
-    exp = '0;
-    for (int j = 0; j < 8; j++) begin
-      if ((set_base(ils) << j) == zc) exp = 3'(j);
-    end
-    return exp;
-  endfunction
-
-  // Encode a one-hot position
-  function automatic logic [POS_W-1:0] hot_index(input logic [MAX_ROWS-1:0] hot);
-    logic [POS_W-1:0] index;
-    index = '0;
-    for (int p = 0; p < int'(MAX_ROWS); p++) begin
-      if (hot[p]) index = index | POS_W'(p);
-    end
-    return index;
-  endfunction
-
-  always_ff @(posedge i_clk) begin
-    if (rst) begin
-      nxt_valid_r <= 1'b0;
-    end else if (i_dec_blk_valid && o_dec_blk_ready) begin
-      nxt_valid_r <= 1'b1;
-    end else if (gen_start) begin
-      nxt_valid_r <= 1'b0;
-    end
-    if (i_dec_blk_valid && o_dec_blk_ready) nxt_r <= i_dec_blk;
-  end
-
-  // Pre-iterations run only with early termination on a final kernel
-  assign nxt_pre = (nxt_r.ctx.early_term && nxt_r.kernel_final) ? nxt_r.ctx.pre_iter : 2'd0;
 
   // Step the circulant generator
   always_ff @(posedge i_clk) begin
@@ -431,16 +263,18 @@ module ym_sched
       gen_ext_r <= 1'b0;
       gen_last_r <= 1'b0;
       gen_budget_en_r <= 1'b0;
+      gen_soft_r <= 1'b0;
     end else if (gen_start) begin
       gen_active_r <= 1'b1;
       gen_tag_r <= !gen_tag_r;
-      gen_budget_en_r <= nxt_r.ctx.budget_en;
+      gen_budget_en_r <= blk_next.ctx.budget_en;
+      gen_soft_r <= blk_next.ctx.soft_en;
       gen_in_pre_r <= (nxt_pre != 2'd0);
       gen_iter_r <= ITER_CNT_W'(1);
-      gen_row_r <= pos_row[nxt_r.ctx.bg2][0];
-      gen_deg_r <= pos_deg[nxt_r.ctx.bg2][0];
+      gen_row_r <= first_row[blk_next.ctx.bg2];
+      gen_deg_r <= first_deg[blk_next.ctx.bg2];
       gen_pair_r <= 1'b0;
-      gen_len_r <= pos_deg[nxt_r.ctx.bg2][0];
+      gen_len_r <= first_deg[blk_next.ctx.bg2];
       gen_k_r <= '0;
       gen_iter_first_r <= 1'b1;
       gen_blk_first_r <= 1'b1;
@@ -452,12 +286,12 @@ module ym_sched
       gen_k_r <= '0;
       gen_blk_first_r <= 1'b0;
       if (gen_last_r) begin
-        if (gen_iter_r == ITER_CNT_W'(gen_pre_r)) gen_in_pre_r <= 1'b0;
+        if (gen_iter_r == ITER_CNT_W'(blk_pre)) gen_in_pre_r <= 1'b0;
         gen_iter_r <= gen_iter_r + 1'b1;
-        gen_row_r <= pos_row[gen_bg2_r][0];
-        gen_deg_r <= pos_deg[gen_bg2_r][0];
+        gen_row_r <= first_row[blk_bg2];
+        gen_deg_r <= first_deg[blk_bg2];
         gen_pair_r <= 1'b0;
-        gen_len_r <= pos_deg[gen_bg2_r][0];
+        gen_len_r <= first_deg[blk_bg2];
         gen_iter_first_r <= 1'b1;
         gen_ext_r <= 1'b0;
         gen_last_r <= 1'b0;
@@ -478,322 +312,157 @@ module ym_sched
     end
   end
 
-  // Latch the block parameters at its start
-  always_ff @(posedge i_clk) begin
-    if (gen_start) begin
-      gen_bg2_r <= nxt_r.ctx.bg2;
-      gen_ils_r <= nxt_r.ctx.ils;
-      gen_exp_r <= zc_exp(nxt_r.ctx.zc, nxt_r.ctx.ils);
-      gen_base_r <= 4'(set_base(nxt_r.ctx.ils));
-      gen_limit_r <= ITER_CNT_W'(nxt_r.ctx.max_iter) + ITER_CNT_W'(nxt_pre);
-      gen_pre_r <= nxt_pre;
-      gen_et_r <= nxt_r.ctx.early_term;
-      gen_act_r <= active_positions(nxt_r.ctx.bg2, nxt_r.active_ext);
-      gen_core_r <= core_positions(nxt_r.ctx.bg2);
-      gen_stop_from_r <= ITER_CNT_W'(nxt_r.ctx.min_iter) + ITER_CNT_W'(nxt_pre);
-      ctx_r[!gen_tag_r] <= nxt_r.ctx;
-      side_r[!gen_tag_r] <= nxt_r.side;
-    end
-  end
+  // Block intake and the parameters of the block being generated
+  ym_sched_blk u_blk (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_srst_clear(i_srst_clear),
+    .i_dec_blk_valid(i_dec_blk_valid),
+    .o_dec_blk_ready(o_dec_blk_ready),
+    .i_dec_blk(i_dec_blk),
+    .i_start(gen_start),
+    .i_tag(gen_tag_r),
+    .o_next_valid(blk_next_valid),
+    .o_next(blk_next),
+    .o_next_pre(nxt_pre),
+    .o_first_map(first_map),
+    .o_bg2(blk_bg2),
+    .o_ils(blk_ils),
+    .o_exp(blk_exp),
+    .o_base(blk_base),
+    .o_limit(blk_limit),
+    .o_pre(blk_pre),
+    .o_early_term(blk_early_term),
+    .o_act(blk_act),
+    .o_core(blk_core),
+    .o_stop_from(blk_stop_from),
+    .o_blk_ctx(blk_ctx),
+    .o_blk_side(blk_side)
+  );
 
-  // Active positions of a block's first iteration, without position 0 that it starts with
-  assign first_map = (nxt_pre != 2'd0) ? core_positions(
-      nxt_r.ctx.bg2
-  ) & ~MAX_ROWS'(1) : active_positions(
-      nxt_r.ctx.bg2, nxt_r.active_ext
-  ) & ~MAX_ROWS'(1);
+  // Rows of the next group, worked out while the current group issues
+  logic look_ready;
+  logic look_empty;
 
-  // Keep the active positions that the iteration has still to visit, among the core rows in a
-  // pre-iteration
-  always_ff @(posedge i_clk) begin
-    if (rst) begin
-      rem_r <= '0;
-    end else if (gen_start) begin
-      rem_r <= first_map;
-    end else if (gen_layer_end && !gen_blk_end) begin
-      if (!gen_last_r) begin
-        rem_r <= look_rest_r;
-      end else if (gen_in_pre_r && (gen_iter_r != ITER_CNT_W'(gen_pre_r))) begin
-        rem_r <= gen_core_r & ~MAX_ROWS'(1);
-      end else begin
-        rem_r <= gen_act_r & ~MAX_ROWS'(1);
-      end
-    end
-  end
+  ym_sched_look #(
+    .DUAL_ISSUE(DUAL_ISSUE)
+  ) u_look (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_srst_clear(i_srst_clear),
+    .i_start(gen_start),
+    .i_first_map(first_map),
+    .i_active(gen_active_r),
+    .i_bg2(blk_bg2),
+    .i_layer_end(gen_layer_end),
+    .i_blk_end(gen_blk_end),
+    .i_last(gen_last_r),
+    .i_next_pre(gen_in_pre_r && (gen_iter_r != ITER_CNT_W'(blk_pre))),
+    .i_core_map(blk_core),
+    .i_act_map(blk_act),
+    .o_row(look_row_r),
+    .o_deg(look_deg_r),
+    .o_pair(look_pair_r),
+    .o_len(look_len_r),
+    .o_ext(look_ext_r),
+    .o_last(look_last_r),
+    .o_ready(look_ready),
+    .o_empty(look_empty)
+  );
 
-  // The next group is worked out in two register stages while the current group issues. A
-  // group issues at least MIN_GROUP_LEN circulants, so both stages are ready at its last one.
-  always_ff @(posedge i_clk) begin
-    if (rst || gen_start || gen_layer_end) begin
-      look_stage_r <= '0;
-    end else begin
-      look_stage_r <= {look_stage_r[0], 1'b1};
-    end
-  end
+  // Iteration bound, deadline comparison and the measured iteration length
+  logic fits;
+  logic iter_mark;
 
-  // Stage 1: find the first two remaining positions and whether a third remains
-  always_ff @(posedge i_clk) begin
-    logic [MAX_ROWS-1:0] below_one;
-    logic [MAX_ROWS-1:0] below_two;
-    for (int p = 0; p < int'(MAX_ROWS); p++) begin
-      below_one[p] = |(rem_r & ({MAX_ROWS{1'b1}} >> (int'(MAX_ROWS) - p)));
-    end
-    for (int p = 0; p < int'(MAX_ROWS); p++) begin
-      below_two[p] = |(rem_r & below_one & ({MAX_ROWS{1'b1}} >> (int'(MAX_ROWS) - p)));
-    end
-    next_pos_r <= hot_index(rem_r & ~below_one);
-    next2_pos_r <= hot_index(rem_r & below_one & ~below_two);
-    next2_valid_r <= |(rem_r & below_one);
-    next3_valid_r <= |(rem_r & below_two);
-  end
+  assign iter_mark = fire && iss_circ_r.iter_first && iss_part_r[0].act && iss_part_r[0].first;
 
-  // Stage 2: form the group. Under dual issue the second position joins the first when both
-  // are extension rows that share no column. Pairs are formed greedily along the active
-  // positions, because a group always starts at the first position that the previous group
-  // left.
-  always_ff @(posedge i_clk) begin
-    logic [ROW_W-1:0] row [2];
-    logic [DEG_W-1:0] deg [2];
-    logic pair;
-    logic swap;
-    logic [MAX_ROWS-1:0] taken;
-    row[0] = pos_row[gen_bg2_r][next_pos_r];
-    row[1] = pos_row[gen_bg2_r][next2_pos_r];
-    deg[0] = pos_deg[gen_bg2_r][next_pos_r];
-    deg[1] = pos_deg[gen_bg2_r][next2_pos_r];
-    pair = DUAL_ISSUE && next2_valid_r && pos_disjoint[gen_bg2_r][next_pos_r][next2_pos_r];
-    // Put the shorter row first when the pair would otherwise end both rows in one cycle
-    swap = pair && (deg[0] == deg[1] + 1'b1);
-    taken = (MAX_ROWS'(1) << next_pos_r) | (pair ? (MAX_ROWS'(1) << next2_pos_r) : '0);
-    look_row_r[0] <= swap ? row[1] : row[0];
-    look_deg_r[0] <= swap ? deg[1] : deg[0];
-    look_row_r[1] <= swap ? row[0] : row[1];
-    look_deg_r[1] <= swap ? deg[0] : deg[1];
-    look_pair_r <= pair;
-    if (!pair) look_len_r <= deg[0];
-    else if (swap) look_len_r <= deg[0] + 1'b1;
-    else if (deg[0] > deg[1]) look_len_r <= deg[0];
-    else look_len_r <= deg[1] + 1'b1;
-    look_ext_r <= (row[0] >= ROW_W'(CORE_ROWS));
-    look_last_r <= pair ? !next3_valid_r : !next2_valid_r;
-    look_rest_r <= rem_r & ~taken;
-  end
-
-  // Iteration bound of the block being generated. The active positions are latched at the
-  // block start, so the bound is ready three cycles later, long before the first decision.
-  logic [T_ITER_W-1:0] cost_part_r [SUM_GROUPS];
-  logic [T_ITER_W-1:0] cost_sum_r;
-  logic [MAX_ROWS-1:0] last_hot_r;
-  logic [STALL_W-1:0] wrap_r;
-  logic [2:0] cost_step_r;
-  logic [T_ITER_W-1:0] t_iter_r [2];
-  logic [SUM_GROUPS*SUM_SPAN-1:0] cost_act;
-  logic [SUM_GROUPS*SUM_SPAN-1:0] cost_prev;
-
-  assign cost_act = (SUM_GROUPS * SUM_SPAN)'(gen_act_r);
-  assign cost_prev = (SUM_GROUPS * SUM_SPAN)'({gen_act_r[MAX_ROWS-2:0], 1'b0});
-
-  // Add the costs of the active positions in groups
-  always_ff @(posedge i_clk) begin
-    for (int j = 0; j < int'(SUM_GROUPS); j++) begin
-      logic [T_ITER_W-1:0] part;
-      part = '0;
-      for (int i = 0; i < int'(SUM_SPAN); i++) begin
-        if (cost_act[j*SUM_SPAN+i]) begin
-          part = part + (cost_prev[j*SUM_SPAN+i] ? pos_cost_near[gen_bg2_r][j*SUM_SPAN+i] :
-                                                   pos_cost_far[gen_bg2_r][j*SUM_SPAN+i]);
-        end
-      end
-      cost_part_r[j] <= part;
-    end
-  end
-
-  // Mark the last active position
-  always_ff @(posedge i_clk) begin
-    for (int p = 0; p < int'(MAX_ROWS); p++) begin
-      last_hot_r[p] <= (gen_act_r >> p) == MAX_ROWS'(1);
-    end
-  end
-
-  // Add the group sums and select the wrap count
-  always_ff @(posedge i_clk) begin
-    logic [T_ITER_W-1:0] sum;
-    logic [STALL_W-1:0] wrap;
-    sum = '0;
-    for (int j = 0; j < int'(SUM_GROUPS); j++) sum = sum + cost_part_r[j];
-    cost_sum_r <= sum;
-    wrap = '0;
-    for (int p = 0; p < int'(MAX_ROWS); p++) begin
-      if (last_hot_r[p]) wrap = wrap | pos_wrap[gen_bg2_r][p];
-    end
-    wrap_r <= wrap;
-  end
-
-  // Store the bound under the block's tag
-  always_ff @(posedge i_clk) begin
-    if (rst) begin
-      cost_step_r <= '0;
-    end else begin
-      cost_step_r <= {cost_step_r[1:0], gen_start};
-    end
-    if (cost_step_r[2]) t_iter_r[gen_tag_r] <= cost_sum_r + T_ITER_W'(wrap_r);
-  end
-
-  // Deadline comparison, evaluated every cycle for the block being generated, with registered
-  // operands, a carry-save tree and one carry-propagate add. TIME, T_iter and the reserve enter
-  // inverted, so their three carry-ins of one are folded into the T_TAIL constant.
-  localparam logic [TIME_W-1:0] TAIL_TERM = TIME_W'(3) - TIME_W'(T_TAIL);
-
-  logic [TIME_W-1:0] cmp_deadline_r;
-  logic [TIME_W-1:0] cmp_time_r;
-  logic [T_ITER_W-1:0] cmp_iter_r;
-  logic [RESV_W-1:0] cmp_reserve_r;
-  logic [TIME_W-1:0] slack;
-  logic fits_r;
-
-  always_ff @(posedge i_clk) begin
-    cmp_deadline_r <= ctx_r[gen_tag_r].deadline;
-    cmp_time_r <= i_time;
-    cmp_iter_r <= t_iter_r[gen_tag_r];
-    cmp_reserve_r <= i_reserve;
-  end
-
-  // Compress five terms to two
-  always_comb begin
-    logic [TIME_W-1:0] term [5];
-    logic [TIME_W-1:0] sum_a;
-    logic [TIME_W-1:0] carry_a;
-    logic [TIME_W-1:0] sum_b;
-    logic [TIME_W-1:0] carry_b;
-    logic [TIME_W-1:0] sum_c;
-    logic [TIME_W-1:0] carry_c;
-    term[0] = cmp_deadline_r;
-    term[1] = ~cmp_time_r;
-    term[2] = ~TIME_W'(cmp_iter_r);
-    term[3] = ~TIME_W'(cmp_reserve_r);
-    term[4] = TAIL_TERM;
-    sum_a = term[0] ^ term[1] ^ term[2];
-    carry_a = ((term[0] & term[1]) | (term[0] & term[2]) | (term[1] & term[2])) << 1;
-    sum_b = term[3] ^ term[4] ^ sum_a;
-    carry_b = ((term[3] & term[4]) | (term[3] & sum_a) | (term[4] & sum_a)) << 1;
-    sum_c = carry_a ^ carry_b ^ sum_b;
-    carry_c = ((carry_a & carry_b) | (carry_a & sum_b) | (carry_b & sum_b)) << 1;
-    slack = sum_c + carry_c;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (rst) begin
-      fits_r <= 1'b1;
-    end else begin
-      fits_r <= !slack[TIME_W-1];
-    end
-  end
+  ym_sched_budget #(
+    .DUAL_ISSUE(DUAL_ISSUE)
+  ) u_budget (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_srst_clear(i_srst_clear),
+    .i_start(gen_start),
+    .i_active(gen_active_r),
+    .i_tag(gen_tag_r),
+    .i_bg2(blk_bg2),
+    .i_act(blk_act),
+    .i_deadline(blk_ctx[gen_tag_r].deadline),
+    .i_soft_en(blk_ctx[gen_tag_r].soft_en),
+    .i_early_term(blk_ctx[gen_tag_r].early_term),
+    .i_time(i_time),
+    .i_reserve(i_reserve),
+    .o_fits(fits),
+    .i_iter_mark(iter_mark),
+    .i_mark_pre(iss_circ_r.pre),
+    .i_mark_tag(iss_circ_r.tag),
+    .i_mark_iter(iss_circ_r.iter),
+    .o_iter_cycles(o_iter_cycles)
+  );
 
   // Stop where the next full iteration would start, after at least min_iter full iterations
   // and never in a pre-iteration
   assign budget_stop = gen_layer_end && gen_last_r && gen_budget_en_r && !gen_in_pre_r &&
-                       (gen_iter_r >= gen_stop_from_r) && (gen_iter_r < gen_limit_r) && !fits_r;
+                       (gen_iter_r >= blk_stop_from) && (gen_iter_r < blk_limit) && !fits;
 
-  // Report the stopped iteration to the termination unit, which may already hold the
-  // queue entry of the last layer
-  always_ff @(posedge i_clk) begin
-    if (rst) begin
-      stop_r <= '0;
-    end else begin
-      for (int t = 0; t < 2; t++) begin
-        if (gen_start && (1'(t) == !gen_tag_r)) stop_r[t] <= 1'b0;
-        else if (budget_stop && (1'(t) == gen_tag_r)) stop_r[t] <= 1'b1;
-      end
-    end
-    if (budget_stop) stop_iter_r[gen_tag_r] <= gen_iter_r;
-  end
-
-  // Report each block start to the waiting counts. A block in the holding register has not
-  // started, so it still counts as waiting for the block being decoded.
-  always_ff @(posedge i_clk) begin
-    if (rst) begin
-      budget_start_r <= 1'b0;
-      budget_slot_r <= '0;
-      budget_after_r <= '0;
-    end else begin
-      budget_start_r <= gen_start;
-      if (gen_start) begin
-        budget_slot_r <= nxt_r.ctx.slot;
-        budget_after_r <= nxt_r.ctx.blocks_after;
-      end
-    end
-  end
-
-  assign o_stop = stop_r;
-  assign o_stop_iter = stop_iter_r;
-  assign o_budget_slot = budget_slot_r;
-  assign o_budget_start = budget_start_r;
-  assign o_budget_after = budget_after_r;
-
-  // Length of the last full iteration followed by another iteration of its block
-  logic iter_mark;
-  logic mark_valid_r;
-  logic mark_full_r;
-  logic mark_tag_r;
-  logic [ITER_CNT_W-1:0] mark_iter_r;
-  logic [SPAN_W-1:0] span_r;
-  logic [SPAN_W-1:0] iter_cycles_r;
-
-  assign iter_mark = fire && iss_circ_r.iter_first && iss_part_r[0].act && iss_part_r[0].first;
-
-  always_ff @(posedge i_clk) begin
-    if (rst) begin
-      mark_valid_r <= 1'b0;
-      span_r <= '0;
-    end else if (iter_mark) begin
-      mark_valid_r <= 1'b1;
-      span_r <= SPAN_W'(1);
-    end else if (span_r != '1) begin
-      span_r <= span_r + 1'b1;
-    end
-    if (iter_mark) begin
-      mark_full_r <= !iss_circ_r.pre;
-      mark_tag_r <= iss_circ_r.tag;
-      mark_iter_r <= iss_circ_r.iter;
-    end
-  end
-
-  // Keep the status across a soft reset, which drops only the blocks
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      iter_cycles_r <= '0;
-    end else if (iter_mark && mark_valid_r && mark_full_r && !i_srst_clear &&
-                 (mark_tag_r == iss_circ_r.tag) && (iss_circ_r.iter == mark_iter_r + 1'b1)) begin
-      iter_cycles_r <= span_r;
-    end
-  end
-
-  assign o_iter_cycles = iter_cycles_r;
-
-  // Hold early-termination requests until the layer boundary
-  always_ff @(posedge i_clk) begin
-    if (rst) begin
-      flush_r <= '0;
-    end else begin
-      for (int t = 0; t < 2; t++) begin
-        if (gen_start && (1'(t) == !gen_tag_r)) flush_r[t] <= 1'b0;
-        else if (i_flush_valid && (i_flush_tag == 1'(t))) flush_r[t] <= 1'b1;
-      end
-    end
-  end
+  // Block end, verdicts and side release
+  ym_sched_end u_end (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_srst_clear(i_srst_clear),
+    .i_start(gen_start),
+    .i_start_slot(blk_next.ctx.slot),
+    .i_start_after(blk_next.ctx.blocks_after),
+    .i_tag(gen_tag_r),
+    .i_layer_end(gen_layer_end),
+    .i_last(gen_last_r),
+    .i_blk_end(gen_blk_end),
+    .i_drop(gen_drop),
+    .i_soft(gen_soft_r),
+    .i_iter(gen_iter_r),
+    .i_budget_stop(budget_stop),
+    .i_blk_ctx(blk_ctx),
+    .i_blk_side(blk_side),
+    .i_rom_valid(rom_valid_r),
+    .i_rom_tag(rom_circ_r.tag),
+    .i_mod_valid(mod_valid_r),
+    .i_mod_tag(mod_circ_r.tag),
+    .i_iss_valid(iss_valid_r),
+    .i_iss_tag(iss_circ_r.tag),
+    .i_fire(fire),
+    .i_iss_blk_last(iss_circ_r.blk_last),
+    .i_flush_valid(i_flush_valid),
+    .i_flush_tag(i_flush_tag),
+    .i_verdict_valid(i_verdict_valid),
+    .i_verdict_tag(i_verdict_tag),
+    .i_drain_done(i_drain_done),
+    .o_flush(flush),
+    .o_verdict(verdict),
+    .o_soft_hold(soft_hold),
+    .o_drop_wait(drop_wait),
+    .o_stop(o_stop),
+    .o_stop_iter(o_stop_iter),
+    .o_budget_slot(o_budget_slot),
+    .o_budget_start(o_budget_start),
+    .o_budget_after(o_budget_after),
+    .o_dec_release(o_dec_release),
+    .o_dec_release_side(o_dec_release_side),
+    .o_soft_end(o_soft_end),
+    .o_soft_end_tag(o_soft_end_tag)
+  );
 
   always_comb begin
-    gen_circ.bg2 = gen_bg2_r;
-    gen_circ.ils = gen_ils_r;
-    gen_circ.exp = gen_exp_r;
-    gen_circ.base = gen_base_r;
+    gen_circ.bg2 = blk_bg2;
+    gen_circ.ils = blk_ils;
+    gen_circ.exp = blk_exp;
+    gen_circ.base = blk_base;
     gen_circ.tag = gen_tag_r;
     gen_circ.blk_first = gen_blk_first_r;
     gen_circ.blk_last = gen_blk_end;
     gen_circ.iter_first = gen_iter_first_r;
     gen_circ.iter = gen_iter_r;
-    gen_circ.iter_max = (gen_iter_r == gen_limit_r);
-    gen_circ.early_term = gen_et_r;
+    gen_circ.iter_max = (gen_iter_r == blk_limit);
+    gen_circ.early_term = blk_early_term;
     gen_circ.pre = gen_in_pre_r;
 
     // The first slot runs the layer alone or the first layer of a pair
@@ -833,91 +502,37 @@ module ym_sched
 
   for (genvar s = 0; s < 2; s++) begin : g_slot
     if ((s == 0) || DUAL_ISSUE) begin : g_on
-      logic [SLOT_W-1:0] tab_slot;
-      logic [COL_W-1:0] tab_col;
-      logic [ZC_W-1:0] tab_value;
-      logic [DEG_W-1:0] tab_kdeg;
-      logic [SIGN_AW-1:0] tab_sign;
-
-      // Stage 1: read the base-graph tables through the read order, zero past their ends
-      always_comb begin
-        tab_slot = '0;
-        tab_col = '0;
-        tab_value = '0;
-        tab_kdeg = '0;
-        tab_sign = '0;
-        if (gen_part[s].row < ROW_W'(MAX_ROWS)) begin
-          tab_kdeg = ROW_KERNEL_DEG[gen_bg2_r][gen_part[s].row];
-          if (gen_part[s].k < DEG_W'(MAX_DEG)) begin
-            tab_slot = READ_SLOT[gen_bg2_r][gen_part[s].row][gen_part[s].k];
-            tab_sign = row_base[gen_bg2_r][gen_part[s].row] + SIGN_AW'(tab_slot);
-            if (tab_slot < SLOT_W'(MAX_DEG)) begin
-              tab_col = ROW_COL[gen_bg2_r][gen_part[s].row][tab_slot];
-              tab_value = ROW_SHIFT[gen_bg2_r][gen_ils_r][gen_part[s].row][tab_slot];
-            end
-          end
-        end
-      end
-
       always_ff @(posedge i_clk) begin
         if (adv) begin
           rom_part_r[s] <= gen_part[s];
-          rom_slot_r[s] <= tab_slot;
-          rom_col_r[s] <= tab_col;
-          rom_value_r[s] <= tab_value;
-          rom_kdeg_r[s] <= tab_kdeg;
-          rom_sign_r[s] <= tab_sign;
-        end
-      end
-
-      // Stage 2: upper half of the shift reduction, V >> j mod a
-      always_ff @(posedge i_clk) begin
-        if (adv) begin
-          logic [ZC_W-1:0] rem;
-          rem = rom_value_r[s] >> rom_circ_r.exp;
-          for (int k = 7; k >= 4; k--) begin
-            if ({2'b00, rem} >= (11'(rom_circ_r.base) << k)) rem = rem - ZC_W'(11'(rom_circ_r.base) << k);
-          end
           mod_part_r[s] <= rom_part_r[s];
-          mod_slot_r[s] <= rom_slot_r[s];
-          mod_col_r[s] <= rom_col_r[s];
-          mod_rem_r[s] <= rem;
-          mod_low_r[s] <= rom_value_r[s] & ZC_W'((1 << rom_circ_r.exp) - 1);
-          mod_kdeg_r[s] <= rom_kdeg_r[s];
-          mod_sign_r[s] <= rom_sign_r[s];
+          iss_part_r[s] <= mod_part_r[s];
         end
       end
 
-      // Stage 3: lower half and recombination into the issue register
-      always_ff @(posedge i_clk) begin
-        if (adv) begin
-          logic [ZC_W-1:0] rem;
-          rem = mod_rem_r[s];
-          for (int k = 3; k >= 0; k--) begin
-            if ({2'b00, rem} >= (11'(mod_circ_r.base) << k)) rem = rem - ZC_W'(11'(mod_circ_r.base) << k);
-          end
-          iss_part_r[s] <= mod_part_r[s];
-          iss_slot_r[s] <= mod_slot_r[s];
-          iss_col_r[s] <= mod_col_r[s];
-          iss_shift_r[s] <= (rem << mod_circ_r.exp) | mod_low_r[s];
-          iss_kdeg_r[s] <= mod_kdeg_r[s];
-          iss_sign_r[s] <= mod_sign_r[s];
-        end
-      end
+      ym_sched_slot #(
+        .SIGN_DEPTH(SIGN_DEPTH)
+      ) u_slot (
+        .i_clk(i_clk),
+        .i_adv(adv),
+        .i_bg2(blk_bg2),
+        .i_ils(blk_ils),
+        .i_row(gen_part[s].row),
+        .i_k(gen_part[s].k),
+        .i_rom_valid(rom_valid_r && !rst),
+        .i_rom_exp(rom_circ_r.exp),
+        .i_rom_base(rom_circ_r.base),
+        .i_mod_exp(mod_circ_r.exp),
+        .i_mod_base(mod_circ_r.base),
+        .o_slot(iss_slot_r[s]),
+        .o_col(iss_col_r[s]),
+        .o_shift(iss_shift_r[s]),
+        .o_kdeg(iss_kdeg_r[s]),
+        .o_sign_addr(iss_sign_r[s])
+      );
     end else begin : g_off
       assign rom_part_r[s] = '0;
-      assign rom_slot_r[s] = '0;
-      assign rom_col_r[s] = '0;
-      assign rom_value_r[s] = '0;
-      assign rom_kdeg_r[s] = '0;
-      assign rom_sign_r[s] = '0;
       assign mod_part_r[s] = '0;
-      assign mod_slot_r[s] = '0;
-      assign mod_col_r[s] = '0;
-      assign mod_rem_r[s] = '0;
-      assign mod_low_r[s] = '0;
-      assign mod_kdeg_r[s] = '0;
-      assign mod_sign_r[s] = '0;
       assign iss_part_r[s] = '0;
       assign iss_slot_r[s] = '0;
       assign iss_col_r[s] = '0;
@@ -969,64 +584,27 @@ module ym_sched
   assign o_blk_start = gen_start;
   assign o_blk_start_tag = !gen_tag_r;
 
-  for (genvar t = 0; t < 2; t++) begin : g_bank
-    assign o_blk_ctx[t] = ctx_r[t];
-    assign o_blk_side[t] = side_r[t];
-  end
+  assign o_blk_ctx = blk_ctx;
+  assign o_blk_side = blk_side;
 
-  // Wait for the circulants of a block that ended in a hold to leave the table stages
-  always_ff @(posedge i_clk) begin
-    if (rst) begin
-      drop_wait_r <= 1'b0;
-    end else if (gen_drop) begin
-      drop_wait_r <= 1'b1;
-    end else if (drop_done) begin
-      drop_wait_r <= 1'b0;
-    end
-    if (gen_drop) begin
-      drop_tag_r <= gen_tag_r;
-      drop_side_r <= side_r[gen_tag_r];
-    end
-  end
-
-  assign drop_done = drop_wait_r && !(rom_valid_r && (rom_circ_r.tag == drop_tag_r)) &&
-                     !(mod_valid_r && (mod_circ_r.tag == drop_tag_r)) &&
-                     !(iss_valid_r && (iss_circ_r.tag == drop_tag_r));
-
-  // Release the side two cycles after the block's last read
-  always_ff @(posedge i_clk) begin
-    if (rst) begin
-      release_pipe_r <= '0;
-    end else begin
-      release_pipe_r <= {release_pipe_r[0], (fire && iss_circ_r.blk_last) || drop_done};
-    end
-    release_side_r <= {release_side_r[0], drop_done ? drop_side_r : side_r[iss_circ_r.tag]};
-  end
-
-  assign o_dec_release = release_pipe_r[1] && !rst;
-  assign o_dec_release_side = release_side_r[1];
-
-  assign o_busy = nxt_valid_r || gen_active_r || rom_valid_r || mod_valid_r || iss_valid_r ||
-                  drop_wait_r;
+  assign o_busy = blk_next_valid || gen_active_r || rom_valid_r || mod_valid_r || iss_valid_r ||
+                  drop_wait || soft_hold;
 
 `ifndef SYNTHESIS
-  // Stable payload while the next block waits. A soft-reset clear abandons the waiting block
-  // and the stalled circulant, so neither this check nor a_iss_hold starts in a reset cycle.
-  a_blk_stable :
-  assert property (@(posedge i_clk) disable iff (rst)
-    !rst && i_dec_blk_valid && !o_dec_blk_ready |=> i_dec_blk_valid);
+  // A soft-reset clear abandons the stalled circulant, so a_iss_hold never starts in a reset
+  // cycle
   // A block never runs past its iteration limit
   a_iter_bound :
   assert property (@(posedge i_clk) disable iff (rst)
-    gen_active_r |-> (gen_iter_r >= ITER_CNT_W'(1)) && (gen_iter_r <= gen_limit_r));
+    gen_active_r |-> (gen_iter_r >= ITER_CNT_W'(1)) && (gen_iter_r <= blk_limit));
   a_iss_iter_bound :
   assert property (@(posedge i_clk) disable iff (rst)
-    fire |-> (o_iss_iter <= ITER_CNT_W'(ctx_r[o_iss_tag].max_iter) +
-                            ITER_CNT_W'(ctx_r[o_iss_tag].pre_iter)));
+    fire |-> (o_iss_iter <= ITER_CNT_W'(blk_ctx[o_iss_tag].max_iter) +
+                            ITER_CNT_W'(blk_ctx[o_iss_tag].pre_iter)));
   // Pre-iterations come first and issue only core rows
   a_pre_first :
   assert property (@(posedge i_clk) disable iff (rst)
-    gen_active_r && gen_in_pre_r |-> (gen_iter_r <= ITER_CNT_W'(gen_pre_r)));
+    gen_active_r && gen_in_pre_r |-> (gen_iter_r <= ITER_CNT_W'(blk_pre)));
   a_pre_core :
   assert property (@(posedge i_clk) disable iff (rst)
     fire && iss_circ_r.pre |-> (o_iss_row < ROW_W'(CORE_ROWS)) && !o_iss_act[1]);
@@ -1040,7 +618,7 @@ module ym_sched
   ));
   a_shift_range :
   assert property (@(posedge i_clk) disable iff (rst)
-    iss_valid_r && iss_part_r[0].act |-> (iss_shift_r[0] < ctx_r[iss_circ_r.tag].zc));
+    iss_valid_r && iss_part_r[0].act |-> (iss_shift_r[0] < blk_ctx[iss_circ_r.tag].zc));
   // A group issues at least one circulant, and the slots of a pair never start, end or read
   // an extension column in the same cycle
   a_group_act :
@@ -1058,12 +636,12 @@ module ym_sched
   ));
   a_shift_range2 :
   assert property (@(posedge i_clk) disable iff (rst)
-    iss_valid_r && iss_part_r[1].act |-> (iss_shift_r[1] < ctx_r[iss_circ_r.tag].zc));
+    iss_valid_r && iss_part_r[1].act |-> (iss_shift_r[1] < blk_ctx[iss_circ_r.tag].zc));
   // No extension row issues before the load of its side is complete
   a_ext_complete :
   assert property (@(posedge i_clk) disable iff (rst)
     fire && ((o_iss_act[0] && (o_iss_row >= ROW_W'(CORE_ROWS))) || o_iss_act[1]) |->
-    i_side_complete[side_r[o_iss_tag]]);
+    i_side_complete[blk_side[o_iss_tag]]);
   a_hold_ext :
   assert property (@(posedge i_clk) disable iff (rst)
     gen_hold |-> !gen_in_pre_r && (gen_row_r >= ROW_W'(CORE_ROWS)));
@@ -1072,36 +650,28 @@ module ym_sched
   assert property (@(posedge i_clk) disable iff (rst)
     gen_active_r && (gen_k_r == '0) |-> (gen_len >= DEG_W'(MIN_GROUP_LEN)));
   a_look_ready :
-  assert property (@(posedge i_clk) disable iff (rst)
-    gen_layer_end && !gen_last_r && !gen_blk_end |-> look_stage_r[1]);
+  assert property (@(posedge i_clk) disable iff (rst) gen_layer_end && !gen_last_r && !gen_blk_end |-> look_ready);
   a_last_group :
-  assert property (@(posedge i_clk) disable iff (rst) gen_active_r |-> (gen_last_r == (rem_r == '0)));
+  assert property (@(posedge i_clk) disable iff (rst) gen_active_r |-> (gen_last_r == look_empty));
   // Table indexes stay inside the tables
-  a_slot_range :
-  assert property (@(posedge i_clk) disable iff (rst)
-    rom_valid_r |-> (rom_slot_r[0] < SLOT_W'(MAX_DEG)) && (rom_slot_r[1] < SLOT_W'(MAX_DEG)));
   a_row_range :
   assert property (@(posedge i_clk) disable iff (rst)
-    gen_emit |-> (gen_part[0].row < NUM_ROWS[gen_bg2_r]) && (gen_part[0].k < DEG_W'(MAX_DEG)) &&
-                 (!gen_part[1].act || ((gen_part[1].row < NUM_ROWS[gen_bg2_r]) &&
+    gen_emit |-> (gen_part[0].row < NUM_ROWS[blk_bg2]) && (gen_part[0].k < DEG_W'(MAX_DEG)) &&
+                 (!gen_part[1].act || ((gen_part[1].row < NUM_ROWS[blk_bg2]) &&
                                        (gen_part[1].k < DEG_W'(MAX_DEG)))));
-  a_pos_range :
-  assert property (@(posedge i_clk) disable iff (rst)
-    gen_active_r && look_stage_r[1] && !gen_last_r |-> (next_pos_r < NUM_ROWS[gen_bg2_r]) &&
-                                       (!next2_valid_r || (next2_pos_r < NUM_ROWS[gen_bg2_r])));
   // A budget stop comes only after min_iter full iterations, below the iteration limit and
   // for a block with budget_en, so a block without it never stops early
   a_stop_min_iter :
   assert property (@(posedge i_clk) disable iff (rst)
     budget_stop |-> !gen_in_pre_r &&
-                    (gen_iter_r >= ITER_CNT_W'(ctx_r[gen_tag_r].min_iter) + ITER_CNT_W'(gen_pre_r)));
+                    (gen_iter_r >= ITER_CNT_W'(blk_ctx[gen_tag_r].min_iter) + ITER_CNT_W'(blk_pre)));
   a_stop_below_max :
-  assert property (@(posedge i_clk) disable iff (rst) budget_stop |-> (gen_iter_r < gen_limit_r));
+  assert property (@(posedge i_clk) disable iff (rst) budget_stop |-> (gen_iter_r < blk_limit));
   a_stop_budget_en :
-  assert property (@(posedge i_clk) disable iff (rst) budget_stop |-> ctx_r[gen_tag_r].budget_en);
+  assert property (@(posedge i_clk) disable iff (rst) budget_stop |-> blk_ctx[gen_tag_r].budget_en);
   a_stop_never_off :
   assert property (@(posedge i_clk) disable iff (rst)
-    gen_active_r && !ctx_r[gen_tag_r].budget_en |-> !budget_stop && !stop_r[gen_tag_r]);
+    gen_active_r && !blk_ctx[gen_tag_r].budget_en |-> !budget_stop && !o_stop[gen_tag_r]);
   a_stop_at_boundary :
   assert property (@(posedge i_clk) disable iff (rst) budget_stop |-> gen_blk_end && gen_last_r);
   // The bound and the comparison follow a new block before its first decision
@@ -1114,12 +684,12 @@ module ym_sched
 
   a_compare_settled :
   assert property (@(posedge i_clk) disable iff (rst) gen_layer_end && gen_last_r |-> (settle_r == '1));
-  // Exactly one position supplies the wrap count of the bound
-  a_wrap_one_position :
-  assert property (@(posedge i_clk) disable iff (rst) gen_active_r && |settle_r |-> $onehot(last_hot_r));
-  // A side is released once per block
-  a_release_once :
-  assert property (@(posedge i_clk) disable iff (rst) !(drop_done && fire && iss_circ_r.blk_last));
+  // A soft_en block with early termination never starts an iteration before the previous
+  // verdict
+  a_no_speculation :
+  assert property (@(posedge i_clk) disable iff (rst)
+    gen_emit && gen_soft_r && blk_early_term && gen_iter_first_r && (gen_k_r == '0) && !gen_blk_first_r |->
+    verdict[gen_tag_r] && !flush[gen_tag_r]);
 `endif
 
 endmodule
