@@ -25,11 +25,20 @@ rtl/front/ym_chbuf.sv
 rtl/front/ym_budget.sv
 rtl/dec/ym_shift.sv
 rtl/dec/ym_crc_wide.sv
+rtl/dec/ym_sched_rom.sv
+rtl/dec/ym_sched_layer_rom.sv
+rtl/dec/ym_sched_slot.sv
+rtl/dec/ym_sched_look.sv
+rtl/dec/ym_sched_budget.sv
+rtl/dec/ym_sched_blk.sv
+rtl/dec/ym_sched_end.sv
 rtl/dec/ym_sched.sv
 rtl/dec/ym_cnu_sign_ram.sv
 rtl/dec/ym_cnu.sv
+rtl/dec/ym_app_lanes.sv
 rtl/dec/ym_app.sv
 rtl/dec/ym_term.sv
+rtl/dec/ym_drain.sv
 rtl/dec/ym_dec.sv
 rtl/front/ym_harq_pkg.sv
 rtl/front/ym_harq_unpack.sv
@@ -42,6 +51,12 @@ rtl/front/ym_harq_hdr_rd.sv
 rtl/front/ym_harq_seq.sv
 rtl/front/ym_harq_commit.sv
 rtl/front/ym_harq.sv
+rtl/soft/ym_soft_order.sv
+rtl/soft/ym_soft_pack.sv
+rtl/soft/ym_soft_match.sv
+rtl/soft/ym_soft_ilv.sv
+rtl/soft/ym_soft_wr.sv
+rtl/soft/ym_soft.sv
 rtl/out/ym_crc_tb.sv
 rtl/out/ym_out_pack.sv
 rtl/out/ym_out_wr.sv

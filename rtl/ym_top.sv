@@ -122,6 +122,9 @@ module ym_top
   logic tb_out_valid;
   logic tb_out_ready;
   ym_tb_ctx_t tb_out;
+  logic tb_soft_valid;
+  logic tb_soft_ready;
+  ym_tb_ctx_t tb_soft;
   logic cb_rrec_valid;
   logic cb_rrec_ready;
   ym_cb_ctx_t cb_rrec;
@@ -134,6 +137,9 @@ module ym_top
   logic out_done_valid;
   logic out_done_ready;
   ym_tb_done_t out_done;
+  logic soft_done_valid;
+  logic soft_done_ready;
+  ym_tb_done_t soft_done;
   logic cb_status_valid;
   logic cb_status_ready;
   ym_cb_status_t cb_status;
@@ -167,7 +173,10 @@ module ym_top
   logic [DEC_CORES-1:0] dec_col_last;
   logic order_push;
   logic [CORE_W-1:0] order_core;
+  logic order_soft;
   logic order_full;
+  logic out_order_full;
+  logic soft_order_full;
 
   // Channel-buffer read ports, one pair per core
   logic [DEC_CORES-1:0] ch_rd0_en;
@@ -181,6 +190,15 @@ module ym_top
   logic [DEC_CORES-1:0] dec_release;
   logic [DEC_CORES-1:0] dec_release_side;
   logic [1:0] side_complete[DEC_CORES];
+
+  // Drains of soft_en blocks, one set per core
+  logic [DEC_CORES-1:0] soft_req;
+  ym_cb_ctx_t soft_ctx[DEC_CORES];
+  logic [DEC_CORES-1:0] soft_grant;
+  logic [DEC_CORES-1:0] soft_col_valid;
+  logic [Z_MAX*LLR_W-1:0] soft_col_data[DEC_CORES];
+  logic [COL_W-1:0] soft_col_index[DEC_CORES];
+  logic [DEC_CORES-1:0] soft_col_last;
 
   // Host write requests
   logic out_awvalid;
@@ -207,13 +225,27 @@ module ym_top
   logic cmpl_bvalid;
   logic cmpl_bready;
   logic [1:0] cmpl_bresp;
+  logic soft_awvalid;
+  logic soft_awready;
+  logic [AXI_ADDR_W-1:0] soft_awaddr;
+  logic [AXI_LEN_W-1:0] soft_awlen;
+  logic soft_wvalid;
+  logic soft_wready;
+  logic [AXI_DATA_W-1:0] soft_wdata;
+  logic [AXI_STRB_W-1:0] soft_wstrb;
+  logic soft_wlast;
+  logic soft_bvalid;
+  logic soft_bready;
+  logic [1:0] soft_bresp;
 
   // Soft reset and events
   logic srst_quiesce;
   logic srst_clear;
   logic harq_axi_idle;
   logic out_axi_idle;
+  logic soft_axi_idle;
   logic axi_idle;
+  logic perf_soft_block;
   logic tag_drop;
   logic [DEC_CORES-1:0] iter_done;
   logic [DEC_CORES-1:0] core_block;
@@ -238,7 +270,10 @@ module ym_top
 
   // Let the soft reset wait for the AXI masters only, never for a core, because a core can
   // wait forever for a side that the quiesced intake no longer completes
-  assign axi_idle = harq_axi_idle && out_axi_idle;
+  assign axi_idle = harq_axi_idle && out_axi_idle && soft_axi_idle;
+
+  // Hold the dispatch while either the output order or the soft order is full
+  assign order_full = out_order_full || soft_order_full;
 
   // Count the blocks each core hands to the output
   assign core_block = dec_res_valid & dec_res_ready;
@@ -306,6 +341,9 @@ module ym_top
     .o_tb_out_valid(tb_out_valid),
     .i_tb_out_ready(tb_out_ready),
     .o_tb_out(tb_out),
+    .o_tb_soft_valid(tb_soft_valid),
+    .i_tb_soft_ready(tb_soft_ready),
+    .o_tb_soft(tb_soft),
     .o_cb_rrec_valid(cb_rrec_valid),
     .i_cb_rrec_ready(cb_rrec_ready),
     .o_cb_rrec(cb_rrec),
@@ -318,6 +356,9 @@ module ym_top
     .i_out_done_valid(out_done_valid),
     .o_out_done_ready(out_done_ready),
     .i_out_done(out_done),
+    .i_soft_done_valid(soft_done_valid),
+    .o_soft_done_ready(soft_done_ready),
+    .i_soft_done(soft_done),
     .i_cb_status_valid(cb_status_valid),
     .o_cb_status_ready(cb_status_ready),
     .i_cb_status(cb_status),
@@ -325,6 +366,7 @@ module ym_top
     .i_perf_block(cb_status_valid && cb_status_ready),
     .i_perf_core_block(core_block),
     .i_perf_iter(iter_done),
+    .i_perf_soft_block(perf_soft_block),
     .o_time_load(time_load),
     .o_time_value(time_value),
     .i_time(budget_time),
@@ -464,6 +506,7 @@ module ym_top
     .o_dec_blk(dec_blk),
     .o_order_push(order_push),
     .o_order_core(order_core),
+    .o_order_soft(order_soft),
     .i_order_full(order_full),
     .i_ch_rd0_en(ch_rd0_en),
     .i_ch_rd0_side(ch_rd0_side),
@@ -533,6 +576,13 @@ module ym_top
       .o_dec_col_data(dec_col_data[c]),
       .o_dec_col_index(dec_col_index[c]),
       .o_dec_col_last(dec_col_last[c]),
+      .o_soft_req(soft_req[c]),
+      .o_soft_ctx(soft_ctx[c]),
+      .i_soft_grant(soft_grant[c]),
+      .o_soft_col_valid(soft_col_valid[c]),
+      .o_soft_col_data(soft_col_data[c]),
+      .o_soft_col_index(soft_col_index[c]),
+      .o_soft_col_last(soft_col_last[c]),
       .o_busy(dec_busy[c]),
       .o_iter_done(iter_done[c]),
       .o_issue(dec_issue[c]),
@@ -564,7 +614,7 @@ module ym_top
     .i_dec_col_last(dec_col_last),
     .i_order_push(order_push),
     .i_order_core(order_core),
-    .o_order_full(order_full),
+    .o_order_full(out_order_full),
     .o_cb_status_valid(cb_status_valid),
     .i_cb_status_ready(cb_status_ready),
     .o_cb_status(cb_status),
@@ -583,6 +633,48 @@ module ym_top
     .i_out_bvalid(out_bvalid),
     .o_out_bready(out_bready),
     .i_out_bresp(out_bresp)
+  );
+
+  // Soft-output export
+  ym_soft #(
+    .Z_MAX(Z_MAX),
+    .DEC_CORES(DEC_CORES)
+  ) u_soft (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_srst_quiesce(srst_quiesce),
+    .i_srst_clear(srst_clear),
+    .o_axi_idle(soft_axi_idle),
+    .i_order_push(order_push),
+    .i_order_core(order_core),
+    .i_order_soft(order_soft),
+    .o_soft_full(soft_order_full),
+    .i_tb_soft_valid(tb_soft_valid),
+    .o_tb_soft_ready(tb_soft_ready),
+    .i_tb_soft(tb_soft),
+    .i_soft_req(soft_req),
+    .i_soft_ctx(soft_ctx),
+    .o_soft_grant(soft_grant),
+    .i_soft_col_valid(soft_col_valid),
+    .i_soft_col_data(soft_col_data),
+    .i_soft_col_index(soft_col_index),
+    .i_soft_col_last(soft_col_last),
+    .o_soft_done_valid(soft_done_valid),
+    .i_soft_done_ready(soft_done_ready),
+    .o_soft_done(soft_done),
+    .o_perf_soft_block(perf_soft_block),
+    .o_soft_awvalid(soft_awvalid),
+    .i_soft_awready(soft_awready),
+    .o_soft_awaddr(soft_awaddr),
+    .o_soft_awlen(soft_awlen),
+    .o_soft_wvalid(soft_wvalid),
+    .i_soft_wready(soft_wready),
+    .o_soft_wdata(soft_wdata),
+    .o_soft_wstrb(soft_wstrb),
+    .o_soft_wlast(soft_wlast),
+    .i_soft_bvalid(soft_bvalid),
+    .o_soft_bready(soft_bready),
+    .i_soft_bresp(soft_bresp)
   );
 
   // Host write arbiter
@@ -614,6 +706,18 @@ module ym_top
     .o_cmpl_bvalid(cmpl_bvalid),
     .i_cmpl_bready(cmpl_bready),
     .o_cmpl_bresp(cmpl_bresp),
+    .i_soft_awvalid(soft_awvalid),
+    .o_soft_awready(soft_awready),
+    .i_soft_awaddr(soft_awaddr),
+    .i_soft_awlen(soft_awlen),
+    .i_soft_wvalid(soft_wvalid),
+    .o_soft_wready(soft_wready),
+    .i_soft_wdata(soft_wdata),
+    .i_soft_wstrb(soft_wstrb),
+    .i_soft_wlast(soft_wlast),
+    .o_soft_bvalid(soft_bvalid),
+    .i_soft_bready(soft_bready),
+    .o_soft_bresp(soft_bresp),
     .o_m_axi_host_awvalid(o_m_axi_host_awvalid),
     .i_m_axi_host_awready(i_m_axi_host_awready),
     .o_m_axi_host_awid(o_m_axi_host_awid),
