@@ -308,3 +308,40 @@ def test_one_block_group_is_not_split_over_cores(tmp_path):
     for builder, dual in ((two, 1), (one, 0)):
         relative = builder.jobs[0].desc.deadline - 0x1000
         assert relative > budget.block_cycles(1, block, 12, dual)
+
+
+def test_soft_blocks_take_the_verdict_wait_and_the_drain(tmp_path):
+    job = {"bg": 1, "A": 320, "E": 700, "snr_db": -4.0, "max_iter": 6, "budget_en": 1, "min_iter": 2,
+           "slot": 3, "deadline": 20000, "soft_en": 1}
+    jobs = [job, dict(job, early_term=0), dict(job, soft_en=0)]
+    builder = generate(_case(jobs, budget_reserve="auto"), "soft_budget", tmp_path, report=lambda line: None)
+    outcomes = list(builder.outcomes.values())
+    bounds = [int(b[2], 16) for b in _lines(tmp_path / "expect_jobs.txt", "block")]
+    plain = [budget.t_iter(1, o.blocks[0].active_ext, 1) for o in outcomes]
+    assert bounds == [plain[0] + budget.T_SOFT_WAIT, plain[1], plain[2]]
+    assert budget.T_TAIL_SOFT == 235
+    expect = [budget.block_cycles(1, o.blocks[0], 2, 1, j.get("soft_en", 0), j.get("early_term", 1))
+              for j, o in zip(jobs, outcomes)]
+    assert expect[0] == budget.block_cycles(1, outcomes[0].blocks[0], 2) + budget.T_TAIL_SOFT - budget.T_TAIL \
+        + (outcomes[0].blocks[0].pre_run + 2) * budget.T_SOFT_WAIT
+    assert builder.budget_reserve == max(expect)
+    config = dict(line.split(" ", 1) for line in (tmp_path / "config.txt").read_text().splitlines())
+    assert int(config["budget_rules"]) == 1
+
+
+def test_soft_deadline_windows():
+    bound = 100 + budget.T_SOFT_WAIT
+    assert budget.window(bound + budget.T_TAIL_SOFT - 1, bound, 0, 1000, budget.T_TAIL_SOFT) == "past"
+    assert budget.window(bound + budget.T_TAIL_SOFT, bound, 0, 1000, budget.T_TAIL_SOFT) == "open"
+    assert budget.window(1000 + bound + budget.T_TAIL + 50, bound, 50, 1000, budget.T_TAIL_SOFT) == "open"
+    assert budget.window(1000 + bound + budget.T_TAIL_SOFT + 50, bound, 50, 1000, budget.T_TAIL_SOFT) == "far"
+
+
+def test_constants_match_the_package():
+    import re
+    from pathlib import Path
+    text = (Path(__file__).resolve().parents[3] / "rtl" / "ym_pkg.sv").read_text()
+    for name in ("T_TAIL", "T_SOFT_WAIT", "T_DRAIN_FIXED"):
+        found = re.search(rf"localparam\s+int\s+unsigned\s+{name}\s*=\s*(\d+)\s*;", text)
+        assert found, f"{name} is not a number in the package"
+        assert int(found.group(1)) == getattr(budget, name)

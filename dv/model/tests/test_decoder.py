@@ -22,6 +22,7 @@ def _scalar_layer(bg, zc, row, app, c2v_row, ch, offset_ms, beta):
     kernel = [c for c in columns if c < tables.KERNEL_COLS[bg]]
     app = app.copy()
     new_c2v = np.zeros_like(c2v_row)
+    ext_c2v = np.zeros(zc, dtype=np.int64)
     parity_ok = True
     scale = (lambda m: min(31, max(0, m - beta))) if offset_ms else (lambda m: min(31, (3 * m) // 4))
     for lane in range(zc):
@@ -48,9 +49,10 @@ def _scalar_layer(bg, zc, row, app, c2v_row, ch, offset_ms, beta):
                 new_c2v[j, lane] = out
                 parity ^= int(new < 0)
             else:
+                ext_c2v[lane] = out
                 parity ^= int(v + out < 0)
         parity_ok &= parity == 0
-    return app, new_c2v, parity_ok
+    return app, new_c2v, ext_c2v, parity_ok
 
 
 @pytest.mark.parametrize("bg, zc", [(1, 5), (1, 16), (2, 7), (2, 15)])
@@ -65,13 +67,16 @@ def test_layer_matches_scalar_reference(bg, zc, offset_ms, beta):
         app[:, :3] = rng.choice([-127, 127, 0], (kernel, 3))
         degree = len(dec.rows[row].kcols)
         c2v_row = rng.integers(-31, 32, (degree, zc))
-        expect_app, expect_c2v, expect_ok = _scalar_layer(bg, zc, row, app, c2v_row, ch, offset_ms, beta)
+        expect_app, expect_c2v, expect_ext, expect_ok = _scalar_layer(bg, zc, row, app, c2v_row, ch,
+                                                                      offset_ms, beta)
         state = {"app": app.copy(), "ch": ch, "written": np.zeros(kernel, dtype=bool), "changed": False,
-                 "c2v": [np.zeros((len(r.kcols), zc), dtype=np.int64) for r in dec.rows]}
+                 "c2v": [np.zeros((len(r.kcols), zc), dtype=np.int64) for r in dec.rows],
+                 "c2v_ext": np.zeros((len(dec.rows), zc), dtype=np.int64)}
         state["c2v"][row] = c2v_row.copy()
         ok = dec._layer(row, state)
         assert np.array_equal(state["app"], expect_app)
         assert np.array_equal(state["c2v"][row], expect_c2v)
+        assert np.array_equal(state["c2v_ext"][row], expect_ext)
         assert ok == expect_ok
 
 

@@ -8,6 +8,12 @@ from . import crc, tables
 
 T_TAIL = 160
 AGE = 8
+
+# Soft output constants of the interface specification (Soft output, Budget)
+T_SOFT_WAIT = 56
+SOFT_DRAIN_COLS = 66
+T_DRAIN_FIXED = 9
+T_TAIL_SOFT = T_TAIL + SOFT_DRAIN_COLS + T_DRAIN_FIXED
 OUTPUT_WAIT = {1: 32, 2: 96}
 TIME_MASK = 0xFFFF_FFFF
 RESERVE_MAX = 0xFFFF
@@ -67,24 +73,40 @@ def t_core(bg, dual_issue=1):
     return t_iter(bg, [], dual_issue)
 
 
+def soft_wait(soft_en, early_term):
+    """Verdict wait that a soft_en block with early termination adds to every iteration."""
+    return T_SOFT_WAIT if soft_en and early_term else 0
+
+
+def t_tail(soft_en):
+    return T_TAIL_SOFT if soft_en else T_TAIL
+
+
+def iter_bound(bg, active_ext, dual_issue=1, soft_en=0, early_term=0):
+    """T_iter of a block as its budget decision uses it, the verdict wait included."""
+    return t_iter(bg, active_ext, dual_issue) + soft_wait(soft_en, early_term)
+
+
 def reserve(blocks_after, cores, unit):
     return -(-int(blocks_after) // cores) * int(unit)
 
 
-def block_cycles(bg, block, iters, dual_issue=1):
+def block_cycles(bg, block, iters, dual_issue=1, soft_en=0, early_term=0):
     """Decoder time of a block at the given number of full iterations, with its tail."""
-    return block.pre_run * t_core(bg, dual_issue) + iters * t_iter(bg, block.active_ext, dual_issue) + T_TAIL
+    wait = soft_wait(soft_en, early_term)
+    return (block.pre_run * (t_core(bg, dual_issue) + wait)
+            + iters * iter_bound(bg, block.active_ext, dual_issue, soft_en, early_term) + t_tail(soft_en))
 
 
-def window(relative, bound, reserve_max, horizon):
+def window(relative, bound, reserve_max, horizon, tail=T_TAIL):
     """How far the deadline constrains a block whose full iteration takes bound cycles.
 
     relative is the deadline minus the TIME written before the first doorbell, and horizon
     bounds the TIME that passes after that write until the case ends.
     """
-    if relative < bound + T_TAIL:
+    if relative < bound + tail:
         return "past"
-    if relative - horizon - bound - T_TAIL - reserve_max >= 0:
+    if relative - horizon - bound - tail - reserve_max >= 0:
         return "far"
     return "open"
 

@@ -6,7 +6,7 @@ from pathlib import Path
 
 import numpy as np
 
-from . import budget, regs, tables
+from . import budget, regs, soft, tables
 from .derive import code_block_geometry, derive
 from .descriptor import DESC_BYTES, Descriptor
 from .harq import HEADER_BYTES, UPDATING, BusCounter, Header, buffer_bytes, column_addr, column_beats, runs_of
@@ -67,17 +67,20 @@ JOB_DEFAULTS = {
     "slot": 0,
     "deadline": 0,
     "slot_blocks_after": 0,
+    "soft_en": 0,
+    "soft_mode": 0,
+    "soft_offset": 0,
 }
 
 JOB_KEYS = set(JOB_DEFAULTS) | {
     "A", "G", "E", "harq", "snr_db", "error_free", "seed", "tag", "cookie", "fault",
     "raw", "raw_add", "new_data", "packet_beats", "name",
     "preload", "after_reset", "complete", "inject", "desc_read_err", "block_snr_db",
-    "min_iter", "expect_late", "sweep", "raw_bytes",
+    "min_iter", "expect_late", "sweep", "raw_bytes", "soft_addr",
 }
 
 # Error responses the model places on bursts of one job, by the memory model's counter
-INJECT_KINDS = ("harq_bresp_err", "harq_rresp_err", "host_bresp_err")
+INJECT_KINDS = ("harq_bresp_err", "harq_rresp_err", "host_bresp_err", "soft_bresp_err")
 
 
 def _align(value, step=PAGE):
@@ -135,6 +138,7 @@ def _nominal_desc(spec, index, case_seed):
         cookie=spec.get("cookie", (case_seed << 32) | (0xC0DE0000 + index)),
         budget_en=int(spec["budget_en"]), slot=int(spec["slot"]),
         min_iter=int(spec.get("min_iter", 1 if spec["budget_en"] else 0)),
+        soft_en=int(spec["soft_en"]), soft_mode=int(spec["soft_mode"]),
     )
     if isinstance(spec["slot_blocks_after"], int):
         desc.slot_blocks_after = spec["slot_blocks_after"]
@@ -253,12 +257,26 @@ class CaseBuilder:
         num = len(descs)
         self.desc_size = int(self.config.get("desc_size", 0)) or num + 1
         self.cmpl_size = int(self.config.get("cmpl_size", 0)) or num + 1
-        self.desc_base = DESC_BASE
-        self.cmpl_base = _align(self.desc_base + DESC_BYTES * self.desc_size) + PAGE
-        out = max(OUT_BASE, _align(self.cmpl_base + CMPL_BYTES * self.cmpl_size) + PAGE)
+        self.desc_base = int(self.config.get("desc_base", DESC_BASE))
+        desc_end = self.desc_base + DESC_BYTES * self.desc_size
+        self.cmpl_base = int(self.config.get("cmpl_base", _align(desc_end) + PAGE))
+        cmpl_end = self.cmpl_base + CMPL_BYTES * self.cmpl_size
+        if self.desc_base % DESC_BYTES or self.cmpl_base % CMPL_BYTES:
+            raise ValueError(f"{self.name}: ring bases must be aligned to their entry sizes")
+        if self.cmpl_base < desc_end and self.desc_base < cmpl_end:
+            raise ValueError(f"{self.name}: the descriptor and completion rings overlap")
+        out = max(OUT_BASE, _align(desc_end) + PAGE, _align(cmpl_end) + PAGE)
         for spec, desc in zip(self.specs, descs):
             desc.out_addr = out + int(spec["out_offset"])
             out = _align(desc.out_addr + -(-desc.tbs // 8) + 64) + PAGE
+
+        # Soft-output regions follow, each on pages of its own
+        for spec, desc in zip(self.specs, descs):
+            if "soft_addr" in spec:
+                desc.soft_addr = int(spec["soft_addr"])
+            elif desc.soft_en:
+                desc.soft_addr = out + int(spec["soft_offset"])
+                out = _align(desc.soft_addr + desc.g + 64) + PAGE
         self.harq_addr = {}
         sizes = {}
         for spec, desc in zip(self.specs, descs):
@@ -437,6 +455,7 @@ class CaseBuilder:
         self.harq_init = harq.copy()
         model.harq_bus = BusCounter("harq")
         model.host_bus = BusCounter("host")
+        model.soft_bus = BusCounter("soft")
 
         if self.soft_reset:
             self._run_soft_reset(model)
@@ -468,14 +487,22 @@ class CaseBuilder:
         trial = Subsystem(model.z_max, model.compand_build, model.harq.copy())
         trial.run(job.desc, job.packets[-1].llrs, self._cmpl_addr(job))
         return {"harq_rresp_err": trial.harq_bus.reads, "harq_bresp_err": trial.harq_bus.writes,
-                "host_bresp_err": trial.host_bus.writes}
+                "host_bresp_err": trial.host_bus.writes, "soft_bresp_err": trial.soft_bus.writes}
+
+    @staticmethod
+    def _bus(model, kind):
+        if kind.startswith("host"):
+            return model.host_bus
+        if kind.startswith("soft"):
+            return model.soft_bus
+        return model.harq_bus
 
     def _place_injects(self, model, job):
         """Turn the job's own burst numbers (from 1, or from -1 for the last) into the memory models'."""
         counts = None
         for kind, numbers in (job.spec.get("inject") or {}).items():
             numbers = numbers if isinstance(numbers, list) else [numbers]
-            bus = model.host_bus if kind.startswith("host") else model.harq_bus
+            bus = self._bus(model, kind)
             for n in numbers:
                 if int(n) < 0:
                     counts = counts or self._job_bursts(model, job)
@@ -494,14 +521,16 @@ class CaseBuilder:
         self._place_injects(model, job)
         reads, writes = model.harq_bus.reads, model.harq_bus.writes
         host_writes = model.host_bus.writes
+        soft_writes = model.soft_bus.writes
         outcome = model.run(job.desc, job.packets[-1].llrs, self._cmpl_addr(job))
         for kind, index, owner, n in self.injects:
             if owner != job.index:
                 continue
-            bus = model.host_bus if kind.startswith("host") else model.harq_bus
+            bus = self._bus(model, kind)
             limit = {"harq_rresp_err": model.harq_bus.reads - reads,
                      "harq_bresp_err": model.harq_bus.writes - writes,
-                     "host_bresp_err": model.host_bus.writes - host_writes}[kind]
+                     "host_bresp_err": model.host_bus.writes - host_writes,
+                     "soft_bresp_err": model.soft_bus.writes - soft_writes}[kind]
             if n > limit:
                 raise ValueError(f"job {job.index}: {kind} on burst {n} of {limit}")
             what = [t for t in bus.trace if t[1] == index and t[0] == ("read" if "rresp" in kind else "write")]
@@ -510,6 +539,9 @@ class CaseBuilder:
         self.outcomes[job.index] = outcome
         if not outcome.desc_err:
             self._expect_output(job.desc, outcome)
+            if outcome.soft_export:
+                self._check_soft_order(job, outcome)
+                self._expect_soft(job.desc, outcome)
         cmpl = self._cmpl_addr(job)
         if outcome.cmpl_write_err:
             self.host.undefine(cmpl, CMPL_BYTES)
@@ -520,14 +552,17 @@ class CaseBuilder:
             if outcome.blocks:
                 self.host.undefine(cmpl + END_TIME_BYTE, 4)
             if self._budgeted(job):
-                if any(kind == "host_bresp_err" for kind, _, owner, _ in self.injects if owner == job.index):
-                    raise ValueError(f"job {job.index}: a budget job takes no output write error")
+                if any(kind in ("host_bresp_err", "soft_bresp_err")
+                       for kind, _, owner, _ in self.injects if owner == job.index):
+                    raise ValueError(f"job {job.index}: a budget job takes no output or soft write error")
                 C = job.params.C
                 self.host.undefine(cmpl + 2, 1)
                 self.host.undefine(cmpl + 4, 2)
                 self.host.undefine(cmpl + 64, C)
                 self.host.undefine(cmpl + STOP_BYTE, -(-C // 8))
                 self.host.undefine(job.desc.out_addr, job.desc.tbs // 8)
+                if outcome.soft_export:
+                    self.host.undefine(job.desc.soft_addr, _align(job.params.G, 64))
         self._log_job(job, outcome, label)
         return outcome
 
@@ -658,17 +693,20 @@ class CaseBuilder:
         """Soft reset while the last job before it has a host burst open; the others complete."""
         kind = where.get("kind")
         burst = int(where.get("burst", 1))
-        if kind not in ("fetch", "output", "completion"):
-            raise ValueError("soft_reset at_host kind must be fetch, output or completion")
+        if kind not in ("fetch", "output", "completion", "soft", "drain"):
+            raise ValueError("soft_reset at_host kind must be fetch, output, completion, soft or drain")
         if any(j.spec.get("complete") for j in self.main):
             raise ValueError("soft_reset at_host completes the jobs before the last one by itself")
         before, target = self.main[:-1], self.main[-1]
         if not target.params.legal:
             raise ValueError("the job cut at a host burst needs a legal descriptor")
-        outputs = 0
+        outputs = soft_bursts = drains = 0
         for job in before:
             outcome = self._complete(model, job, "before the soft reset")
             outputs += len(outcome.out_bursts)
+            soft_bursts += len(outcome.soft_bursts)
+            if outcome.soft_export:
+                drains += job.params.C
         pause = sum(j.beats for j in before)
         if kind == "fetch":
             # Its read data is dropped, so the job never starts
@@ -676,6 +714,27 @@ class CaseBuilder:
             self.soft_reset_lines.append(f"soft_reset_at_desc_ar {len(self.main)}")
             self.log.append(f"job {target.index} tag {target.desc.tag:#06x}: soft reset during "
                             "its descriptor fetch")
+            self.completions_before_reset = len(before)
+        elif kind in ("soft", "drain"):
+            if target.desc.harq_en or not target.desc.soft_en:
+                raise ValueError(f"the job cut at a {kind} step needs soft_en and must not use HARQ")
+            trial = Subsystem(model.z_max, model.compand_build, model.harq.copy())
+            outcome = trial.run(target.desc, target.packets[-1].llrs, self._cmpl_addr(target))
+            if kind == "soft":
+                own = len(outcome.soft_bursts)
+                if not 1 <= burst < own:
+                    raise ValueError(f"at_host soft burst {burst} must leave a later burst of the {own} unissued")
+                self.soft_reset_lines.append(f"soft_reset_at_soft_aw {soft_bursts + burst}")
+                place = f"its soft write {burst} of {own}"
+            else:
+                block = int(where.get("block", 0))
+                if not 0 <= block < target.params.C:
+                    raise ValueError(f"at_host drain block {block} is not a block of the {target.params.C}")
+                self.soft_reset_lines.append(f"soft_reset_at_drain {drains + block + 1}")
+                place = f"the drain of its block {block} of {target.params.C}"
+            self.sent_main = list(self.main)
+            pause += target.beats
+            self._log_job(target, outcome, f"cut at {place}, no completion")
             self.completions_before_reset = len(before)
         elif kind == "output":
             if target.desc.harq_en:
@@ -729,10 +788,13 @@ class CaseBuilder:
         return any(offset in touched for offset in self.RAW_BYTES_OF.get(key, ()))
 
     def _cycles(self, job, block, iters):
-        return budget.block_cycles(job.params.bg, block, iters, self.dual)
+        d = job.desc
+        return budget.block_cycles(job.params.bg, block, iters, self.dual, d.soft_en, d.early_term)
 
     def _natural_cycles(self, job, block):
-        extra = budget.t_core(job.params.bg, self.dual) if block.full_iters == 0 else 0
+        extra = 0
+        if block.full_iters == 0:
+            extra = budget.t_core(job.params.bg, self.dual) + budget.soft_wait(job.desc.soft_en, job.desc.early_term)
         return self._cycles(job, block, block.full_iters) + extra
 
     def _size_deadline(self, members, plan, jobs):
@@ -864,15 +926,22 @@ class CaseBuilder:
             C = len(outcome.blocks)
             late = job.spec.get("expect_late")
             late = 2 if late is None else int(bool(late))
+            # A soft_en job waits for its soft writes, so the fixed latency does not apply to it
             latency = 0
-            if quiet and not self.soft_reset and C and job.spec.get("fault") != "long" and \
-                    all(b.full_iters for b in outcome.blocks):
-                beats = -(-d.tbs // 512)
+            beats = -(-d.tbs // 512)
+            bounded = quiet and not self.soft_reset and C and job.spec.get("fault") != "long" and \
+                all(b.full_iters for b in outcome.blocks)
+            if bounded and not d.soft_en:
                 latency = 256 + beats + 2 * host_lat + (3 * harq_lat if d.harq_en else 0)
             budgeted = self._budgeted(job)
             self.job_lines.append(
                 f"job {k:x} {d.tag:x} {C:x} {int(budgeted)} {d.deadline:x} {d.min_iter:x} "
                 f"{outcome.flags & 0xF:x} {late:x} {latency:x} {self.sweep_role.get(index, 0):x}")
+            if d.soft_en:
+                self.job_lines.append(self._soft_line(k, job, outcome))
+            if outcome.soft_export:
+                self.job_lines.append(f"softlat {k:x} {int(bool(bounded))} {beats:x} {d.harq_en:x}")
+                self.job_lines += self._soft_block_lines(k, job)
             if not budgeted:
                 continue
 
@@ -881,9 +950,9 @@ class CaseBuilder:
             reserve_max = budget.reserve(widest[d.slot], self.cores, max(self.budget_reserve, self.reserve_after))
             summary = []
             for r, block in enumerate(outcome.blocks):
-                bound = budget.t_iter(p.bg, block.active_ext, self.dual)
+                bound = budget.iter_bound(p.bg, block.active_ext, self.dual, d.soft_en, d.early_term)
                 own = budget.reserve(C - 1 - r + d.slot_blocks_after, self.cores, unit)
-                where = budget.window(relative, bound, reserve_max, self.max_cycles)
+                where = budget.window(relative, bound, reserve_max, self.max_cycles, budget.t_tail(d.soft_en))
                 self.job_lines.append(f"block {k:x} {r:x} {bound:x} {own:x}")
                 counts = budget.block_counts(block, d.min_iter, where)
                 summary.append(f"{where} {counts[0].count}..{counts[-1].count}")
@@ -897,8 +966,16 @@ class CaseBuilder:
                     for addr, mask, data in image.beats():
                         self.job_lines.append(f"bits {k:x} {r:x} {result.count:x} {addr:x} {mask:016x} "
                                               f"{beat_hex(data)}")
+                    if outcome.soft_export:
+                        self.job_lines += self._soft_count_lines(k, job, r, block, result.count)
             self.log.append(f"job {job.index}: budget deadline {relative:+d}, min_iter {d.min_iter}, "
                             f"counts {', '.join(summary)}")
+
+        # Soft-output jobs that the soft reset cut after their packet was sent, in descriptor order
+        if self.soft_reset:
+            for job in self.sent_main:
+                if job.desc.soft_en and job.index not in self.outcomes:
+                    self.job_lines.append(self._soft_line(0xFFFFFFFF, job))
 
     def _descriptor_bytes(self, job):
         packed = bytearray(job.desc.pack())
@@ -916,6 +993,53 @@ class CaseBuilder:
         for addr, beats, err in outcome.out_bursts:
             if err:
                 self.host.write(addr, np.zeros(beats * 64, dtype=np.uint8))
+
+    def _check_soft_order(self, job, outcome):
+        """The job's soft stream against py3gpp's order, before any vector is written."""
+        p, d = job.params, job.desc
+        images = soft.job_images(p, [b.soft for b in outcome.blocks], d.soft_mode)
+        stream = soft.check_order(p, d, images).astype(np.int8).tobytes()
+        if stream != outcome.soft_bytes:
+            raise AssertionError(f"job {job.index}: soft stream differs from its own images")
+        self.log.append(f"job {job.index}: soft order of {d.g} bytes checked against py3gpp")
+
+    def _expect_soft(self, desc, outcome):
+        """G soft bytes at soft_addr and zeros to the end of the last beat, as for the output."""
+        data = np.frombuffer(outcome.soft_bytes, dtype=np.uint8)
+        end = desc.soft_addr + len(data)
+        tail = _align(end, 64) - end
+        self.host.write(desc.soft_addr, np.concatenate([data, np.zeros(tail, dtype=np.uint8)]))
+        for addr, beats, err in outcome.soft_bursts:
+            if err:
+                self.host.write(addr, np.zeros(beats * 64, dtype=np.uint8))
+
+    @staticmethod
+    def _soft_line(k, job, outcome=None):
+        d, p = job.desc, job.params
+        legal = int(outcome.soft_export) if outcome else int(bool(d.soft_en) and p.legal)
+        last = p.E(p.C - 1) if legal else 0
+        return f"soft {k:x} {d.soft_addr:x} {d.g:x} {d.soft_mode:x} {-(-d.g // 64):x} {last:x} {legal:x}"
+
+    @staticmethod
+    def _soft_block_lines(k, job):
+        """Inputs of the read-out time R(x) of every block, for the soft completion bound."""
+        d, p = job.desc, job.params
+        return [f"softblk {k:x} {r:x} {d.qm:x} {p.E(r):x} {p.Ncb:x} {p.fillers_below_ncb:x}"
+                for r in range(p.C)]
+
+    @staticmethod
+    def _soft_count_lines(k, job, r, block, count):
+        """Soft bytes of block r after count iterations; the last block adds the zero tail of its beat."""
+        d, p = job.desc, job.params
+        start = d.soft_addr + soft.block_byte_offset(p, r)
+        values = soft.block_soft_bytes(p, block.soft, p.E(r), d.qm, d.soft_mode, count).view(np.uint8)
+        if r == p.C - 1:
+            end = start + len(values)
+            values = np.concatenate([values, np.zeros(_align(end, 64) - end, dtype=np.uint8)])
+        image = ByteMemory()
+        image.write(start, values)
+        return [f"softbits {k:x} {r:x} {count:x} {addr:x} {mask:016x} {beat_hex(data)}"
+                for addr, mask, data in image.beats()]
 
     def _log_job(self, job, outcome, label=""):
         p, d = job.params, job.desc
@@ -945,6 +1069,13 @@ class CaseBuilder:
             if write_hold:
                 total += (-(-job.desc.tbs // 512) + 8) * 100 // (100 - write_hold)
             p = job.params
+
+            # Soft output: the drain of every block, its read-out and the write beats
+            if job.desc.soft_en and p.legal:
+                soft_beats = -(-p.G // 64)
+                total += p.C * 100 + 2 * soft_beats + 8 * lat
+                if write_hold:
+                    total += (soft_beats + 8) * 100 // (100 - write_hold)
             blocks = outcome.blocks if outcome else []
             if not outcome and p.legal and job.phase != "preload":
                 total += p.C * (8 * (80 + 8 * 42) + 1000)
@@ -1075,8 +1206,12 @@ class CaseBuilder:
         sent_jobs = [j for j in sent if j.index not in self.unfetched]
         tag_drops = sum(j.wrong_tags for j in sent_jobs)
         after_tag_drops = sum(j.wrong_tags for j in self.after) if self.soft_reset else tag_drops
-        host_write_errors = sum(1 for kind, *_ in self.injects if kind == "host_bresp_err")
+        host_write_errors = sum(int(o.out_err or o.soft_err) + int(o.cmpl_write_err) for o in done)
         cmpl_write_err = any(o.cmpl_write_err for o in done)
+
+        # A soft_en job cut by a soft reset may have read out some of its blocks
+        soft_blocks = sum(o.params.C for o in done if o.soft_export)
+        soft_cut = any(j.desc.soft_en and j.params.legal and j.index not in self.outcomes for j in sent)
 
         # In interrupt mode the testbench clears every cause it reads, so only
         # the counter tells whether a packet was dropped
@@ -1099,6 +1234,7 @@ class CaseBuilder:
             (regs.ERR_WRITE, host_write_errors, 0xFFFFFFFF),
             (regs.STATUS, int(self.ring_halted) << 2 | int(cmpl_write_err) << 3, 0xC),
             (regs.IRQ_STATUS, irq_value & irq_mask, irq_mask),
+            (regs.PERF_SOFT_BLOCKS, 0 if soft_cut else soft_blocks, 0 if soft_cut else 0xFFFFFFFF),
         ]
         (out / "expect_regs.txt").write_text(
             "".join(f"{addr:03x} {value:08x} {mask:08x}\n" for addr, value, mask in expect))

@@ -21,6 +21,18 @@ class DecodeResult:
     history: list = field(default_factory=list)     # (bits, crc_ok) after each iteration
     pre_run: int = 0                                # pre-iterations that ran without passing
     full_iters: int = 0                             # 0 when a pre-iteration passed
+    states: dict = field(default_factory=dict)      # iteration count -> DecoderState, when kept
+
+
+@dataclass
+class DecoderState:
+    """APP of the kernel columns and c2v of every extension row, after one iteration.
+
+    c2v_ext holds row r's message to its extension column in the row's own lane order,
+    zero for a row that has not run in the block.
+    """
+    app: np.ndarray
+    c2v_ext: np.ndarray
 
 
 class _Row:
@@ -99,6 +111,8 @@ class BlockDecoder:
         written[info.kcols] = True
         app[info.kcols[:, None], info.kidx] = app_new
         c2v[row] = c2v_new[:degree]
+        if info.ext is not None:
+            state["c2v_ext"][row] = c2v_new[degree]
         return not parity.any()
 
     def _iteration(self, rows, state):
@@ -114,16 +128,34 @@ class BlockDecoder:
     def hard_bits(self, app):
         return (app[:tables.INFO_COLS[self.bg]] < 0).astype(np.uint8).ravel()[:self.kprime]
 
-    def decode(self, ch, active_ext, early_term, max_iter, pre_iter=0, kernel_final=False):
-        """ch is (base-graph columns, Zc) with punctured columns 0 and 1 zero."""
+    @staticmethod
+    def _snapshot(state):
+        return DecoderState(state["app"].astype(np.int8), state["c2v_ext"].astype(np.int8))
+
+    def decode(self, ch, active_ext, early_term, max_iter, pre_iter=0, kernel_final=False, keep="none"):
+        """ch is (base-graph columns, Zc) with punctured columns 0 and 1 zero.
+
+        keep is "none", "last" (the state after the last iteration that ran) or "all" (the
+        state after every iteration), for the soft-output export.
+        """
+        if keep not in ("none", "last", "all"):
+            raise ValueError(f"keep {keep!r} is not none, last or all")
         kernel = tables.KERNEL_COLS[self.bg]
         state = {
             "ch": np.asarray(ch, dtype=np.int32),
             "app": np.array(ch[:kernel], dtype=np.int32),
             "c2v": [np.zeros((len(r.kcols), self.zc), dtype=np.int32) for r in self.rows],
+            "c2v_ext": np.zeros((len(self.rows), self.zc), dtype=np.int32),
             "written": np.zeros(kernel, dtype=bool),
             "changed": False,
         }
+        result = self._run(state, active_ext, early_term, max_iter, pre_iter, kernel_final, keep)
+        if keep == "last":
+            result.states = {result.iters: self._snapshot(state)}
+        return result
+
+    def _run(self, state, active_ext, early_term, max_iter, pre_iter, kernel_final, keep):
+        states = {}
         full = tables.layer_order(self.bg, active_ext, self.order_source)
         core = [r for r in full if r < tables.CORE_ROWS]
         verdicts = []
@@ -137,15 +169,20 @@ class BlockDecoder:
                 iters += 1
                 verdicts.append(passed)
                 history.append((bits, crc_ok))
+                if keep == "all":
+                    states[iters] = self._snapshot(state)
                 if passed:
-                    return DecodeResult(bits, crc_ok, iters, True, verdicts, history, pre_run, 0)
+                    return DecodeResult(bits, crc_ok, iters, True, verdicts, history, pre_run, 0, states)
                 pre_run += 1
         for _ in range(max_iter):
             passed, bits, crc_ok = self._iteration(full, state)
             iters += 1
             verdicts.append(passed)
             history.append((bits, crc_ok))
+            if keep == "all":
+                states[iters] = self._snapshot(state)
             if early_term and passed:
-                return DecodeResult(bits, crc_ok, iters, True, verdicts, history, pre_run, iters - pre_run)
+                return DecodeResult(bits, crc_ok, iters, True, verdicts, history, pre_run, iters - pre_run,
+                                    states)
         return DecodeResult(bits, crc.check(bits, self.crc_kind), iters, verdicts[-1], verdicts, history,
-                            pre_run, iters - pre_run)
+                            pre_run, iters - pre_run, states)

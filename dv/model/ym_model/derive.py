@@ -129,6 +129,8 @@ def derive(desc, z_max=tables.ZC_LIMIT, compand_build=True):
         errors.append("tbs_lbrm")
     if desc.budget_en and not 1 <= desc.min_iter <= desc.max_iter:
         errors.append("min_iter")
+    if desc.soft_en and desc.soft_addr % 64:
+        errors.append("soft_addr")
     if desc.qm in (1, 2, 4, 6, 8) and 1 <= desc.nl <= 4:
         if desc.g == 0 or desc.g % (desc.qm * desc.nl):
             errors.append("g")
@@ -171,4 +173,6 @@ def derive(desc, z_max=tables.ZC_LIMIT, compand_build=True):
         p.e_hi = step * (-(-gp // p.C))
         if p.e_hi > E_LIMIT:
             errors.append("e")
+        if gp < p.C:
+            errors.append("g_below_c")
     return p

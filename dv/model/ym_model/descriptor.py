@@ -37,6 +37,9 @@ class Descriptor:
     slot: int = 0
     min_iter: int = 0
     slot_blocks_after: int = 0
+    soft_en: int = 0
+    soft_mode: int = 0
+    soft_addr: int = 0
 
     @property
     def bg(self):
@@ -65,6 +68,8 @@ class Descriptor:
         raw[48] = (self.budget_en & 1) | ((self.slot & 0xF) << 4)
         raw[49] = self.min_iter & 0x3F
         raw[50:52] = (self.slot_blocks_after & 0xFFF).to_bytes(2, "little")
+        raw[52] = (self.soft_en & 1) | ((self.soft_mode & 1) << 1)
+        raw[56:64] = (self.soft_addr & (2**64 - 1)).to_bytes(8, "little")
         return bytes(raw)
 
     @classmethod
@@ -93,6 +98,9 @@ class Descriptor:
         desc.slot = (raw[48] >> 4) & 0xF
         desc.min_iter = raw[49] & 0x3F
         desc.slot_blocks_after = int.from_bytes(raw[50:52], "little") & 0xFFF
+        desc.soft_en = raw[52] & 1
+        desc.soft_mode = (raw[52] >> 1) & 1
+        desc.soft_addr = int.from_bytes(raw[56:64], "little")
         return desc
 
     def copy(self, **changes):

@@ -10,10 +10,12 @@ from .derive import derive
 from .harq import BusCounter, HarqTransfer
 from .memory import ByteMemory
 from .ratematch import rate_recover, scale_llrs
+from .soft import BlockSoft, job_soft_bytes
 
 CH_MAX = 31
 CMPL_BYTES = 256
-FLAG_DESC_ERR, FLAG_LEN_ERR, FLAG_HARQ_ERR, FLAG_OUT_ERR, FLAG_TB_CRC_OK, FLAG_ALL_CB_OK, FLAG_DEADLINE_MISS = range(7)
+(FLAG_DESC_ERR, FLAG_LEN_ERR, FLAG_HARQ_ERR, FLAG_OUT_ERR, FLAG_TB_CRC_OK, FLAG_ALL_CB_OK, FLAG_DEADLINE_MISS,
+ FLAG_SOFT_ERR) = range(8)
 END_TIME_BYTE = 16
 STOP_BYTE = 224
 
@@ -32,6 +34,7 @@ class BlockOutcome:
     verdicts: list = field(default_factory=list)
     pre_run: int = 0
     full_iters: int = 0
+    soft: BlockSoft = None
 
 
 @dataclass
@@ -47,6 +50,8 @@ class JobOutcome:
     out_bursts: list = field(default_factory=list)
     harq_writes: list = field(default_factory=list)
     cmpl_write_err: bool = False
+    soft_bytes: bytes = b""
+    soft_bursts: list = field(default_factory=list)
 
     @property
     def desc_err(self):
@@ -63,6 +68,15 @@ class JobOutcome:
     @property
     def out_err(self):
         return bool(self.flags >> FLAG_OUT_ERR & 1)
+
+    @property
+    def soft_err(self):
+        return bool(self.flags >> FLAG_SOFT_ERR & 1)
+
+    @property
+    def soft_export(self):
+        """Legal soft_en job: its soft values are written and its blocks count in PERF_SOFT_BLOCKS."""
+        return bool(self.desc.soft_en) and not self.desc_err
 
 
 def channel_values(p, combined):
@@ -112,12 +126,15 @@ class Subsystem:
         self.order_source = order_source
         self.harq_bus = BusCounter("harq")
         self.host_bus = BusCounter("host")
+        self.soft_bus = BusCounter("soft")
 
     def run(self, desc, packet_llrs, cmpl_addr=None):
         """Process one job; packet_llrs are every LLR of its packet's beats.
 
-        With cmpl_addr the host write bursts (output, then the completion) are
-        numbered, so an error response of the memory model can be placed on one.
+        With cmpl_addr the host write bursts (output, then the completion) and the
+        soft-output bursts are numbered, so an error response of the memory model can be
+        placed on one. Soft bursts are counted apart because the arbiter interleaves them
+        with the output bursts in an order that the specification leaves free.
         """
         p = derive(desc, self.z_max, self.compand_build)
         job = JobOutcome(desc=desc, params=p)
@@ -142,6 +159,11 @@ class Subsystem:
         job.harq_flushed = bool(transfer.flush) if transfer else False
         decoder = BlockDecoder(p.bg, p.zc, p.Kp, p.crc_kind, desc.offset_ms, desc.ms_offset,
                                self.order_source)
+        # A soft_en block keeps the state after its last iteration, or after every
+        # iteration when the budget can stop it at any count
+        keep = "none"
+        if desc.soft_en:
+            keep = "all" if desc.budget_en else "last"
         offset = 0
         for r in range(p.C):
             E = p.E(r)
@@ -156,10 +178,11 @@ class Subsystem:
             ch = channel_values(p, combined)
             active = active_rows(p.bg, stored_map | rx_map)
             final = p.kernel_final(r)
-            result = decoder.decode(ch, active, desc.early_term, desc.max_iter, desc.pre_iter, final)
+            result = decoder.decode(ch, active, desc.early_term, desc.max_iter, desc.pre_iter, final, keep)
+            export = BlockSoft(p.bg, p.zc, ch, active, result.iters, result.states) if desc.soft_en else None
             job.blocks.append(BlockOutcome(result.crc_ok, result.iters, E, final, rx_map,
                                            stored_map, active, result.bits, result.history,
-                                           result.verdicts, result.pre_run, result.full_iters))
+                                           result.verdicts, result.pre_run, result.full_iters, export))
         if transfer:
             transfer.finish()
             job.harq_writes = transfer.writes
@@ -175,12 +198,20 @@ class Subsystem:
         if all(b.crc_ok for b in job.blocks):
             job.flags |= 1 << FLAG_ALL_CB_OK
 
-        # Output bursts, then the completion
+        # Soft output of every block at its natural end
+        if desc.soft_en:
+            job.soft_bytes = job_soft_bytes(p, desc, [b.soft for b in job.blocks]).tobytes()
+
+        # Output and soft bursts, then the completion
         if cmpl_addr is not None:
             beats = -(-len(job.out_bytes) // 64)
             job.out_bursts = self.host_bus.write(desc.out_addr, beats, "output")
             if any(err for _, _, err in job.out_bursts):
                 job.flags |= 1 << FLAG_OUT_ERR
+            if desc.soft_en:
+                job.soft_bursts = self.soft_bus.write(desc.soft_addr, -(-p.G // 64), "soft")
+                if any(err for _, _, err in job.soft_bursts):
+                    job.flags |= 1 << FLAG_SOFT_ERR
         job.completion = completion_entry(desc, job.flags, job.blocks)
         self._completion_write(job, cmpl_addr)
         return job
