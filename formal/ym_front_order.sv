@@ -35,6 +35,7 @@ module ym_front_order
   input  logic i_tb_harq_ready,
   input  logic i_tb_out_ready,
   input  logic i_cb_rrec_ready,
+  input  logic i_tb_soft_ready,
 
   input  logic i_ing_done_valid,
   input  ym_tb_done_t i_ing_done,
@@ -42,11 +43,14 @@ module ym_front_order
   input  ym_tb_done_t i_harq_done,
   input  logic i_out_done_valid,
   input  ym_tb_done_t i_out_done,
+  input  logic i_soft_done_valid,
+  input  ym_tb_done_t i_soft_done,
   input  logic i_cb_status_valid,
   input  ym_cb_status_t i_cb_status,
 
   input  logic i_tag_drop,
   input  logic i_perf_block,
+  input  logic i_perf_soft_block,
   input  logic [DEC_CORES-1:0] i_perf_core_block,
   input  logic [DEC_CORES-1:0] i_perf_iter,
   input  logic i_axi_idle,
@@ -97,6 +101,9 @@ module ym_front_order
   ym_tb_ctx_t tb_harq;
   logic tb_out_valid;
   ym_tb_ctx_t tb_out;
+  logic tb_soft_valid;
+  ym_tb_ctx_t tb_soft;
+  logic soft_done_ready;
   logic cb_rrec_valid;
   ym_cb_ctx_t cb_rrec;
   logic ing_done_ready;
@@ -168,6 +175,9 @@ module ym_front_order
     .o_tb_out_valid(tb_out_valid),
     .i_tb_out_ready(i_tb_out_ready),
     .o_tb_out(tb_out),
+    .o_tb_soft_valid(tb_soft_valid),
+    .i_tb_soft_ready(i_tb_soft_ready),
+    .o_tb_soft(tb_soft),
     .o_cb_rrec_valid(cb_rrec_valid),
     .i_cb_rrec_ready(i_cb_rrec_ready),
     .o_cb_rrec(cb_rrec),
@@ -180,6 +190,9 @@ module ym_front_order
     .i_out_done_valid(i_out_done_valid),
     .o_out_done_ready(out_done_ready),
     .i_out_done(i_out_done),
+    .i_soft_done_valid(i_soft_done_valid),
+    .o_soft_done_ready(soft_done_ready),
+    .i_soft_done(i_soft_done),
     .i_cb_status_valid(i_cb_status_valid),
     .o_cb_status_ready(cb_status_ready),
     .i_cb_status(i_cb_status),
@@ -187,6 +200,7 @@ module ym_front_order
     .i_perf_block(i_perf_block),
     .i_perf_core_block(i_perf_core_block),
     .i_perf_iter(i_perf_iter),
+    .i_perf_soft_block(i_perf_soft_block),
     .o_srst_quiesce(srst_quiesce),
     .o_srst_clear(srst_clear),
     .i_axi_idle(i_axi_idle),
@@ -240,12 +254,14 @@ module ym_front_order
   logic [ENV_W-1:0] ing_open_r;
   logic [ENV_W-1:0] harq_open_r;
   logic [ENV_W-1:0] out_open_r;
+  logic [ENV_W-1:0] soft_open_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || srst_clear) begin
       ing_open_r <= '0;
       harq_open_r <= '0;
       out_open_r <= '0;
+      soft_open_r <= '0;
     end else begin
       ing_open_r <= ing_open_r + ENV_W'(tb_ing_valid && i_tb_ing_ready)
                   - ENV_W'(i_ing_done_valid && ing_done_ready);
@@ -253,12 +269,15 @@ module ym_front_order
                    - ENV_W'(i_harq_done_valid && harq_done_ready);
       out_open_r <= out_open_r + ENV_W'(tb_out_valid && i_tb_out_ready)
                   - ENV_W'(i_out_done_valid && out_done_ready);
+      soft_open_r <= soft_open_r + ENV_W'(tb_soft_valid && i_tb_soft_ready)
+                   - ENV_W'(i_soft_done_valid && soft_done_ready);
     end
   end
 
   assume property (@(posedge i_clk) !i_ing_done_valid || ing_open_r != '0);
   assume property (@(posedge i_clk) !i_harq_done_valid || harq_open_r != '0);
   assume property (@(posedge i_clk) !i_out_done_valid || out_open_r != '0);
+  assume property (@(posedge i_clk) !i_soft_done_valid || soft_open_r != '0);
 
   // Accepted and completed descriptors
   logic accept;
@@ -390,7 +409,14 @@ module ym_front_order
     || 32'(u_dut.u_fetch.pending_r) == 32'(ar_open_r) + 32'(arvalid));
   a_cmpl_open :
   assert property (@(posedge i_clk) !armed_r
-    || 32'(u_dut.u_cmpl.writes_r) == 32'(aw_open_r) + 32'(cmpl_awvalid));
+    || 32'(u_dut.u_cmpl.writes_r) == 32'(aw_open_r) + 32'(cmpl_awvalid || u_dut.u_cmpl.job_busy_r
+                                                          || u_dut.u_cmpl.gen_valid_r));
+  a_cmpl_one_entry :
+  assert property (@(posedge i_clk) !armed_r
+    || !(u_dut.u_cmpl.awvalid_r && (u_dut.u_cmpl.job_busy_r || u_dut.u_cmpl.gen_valid_r)));
+  a_cmpl_last_beat :
+  assert property (@(posedge i_clk) !armed_r
+    || !u_dut.u_cmpl.gen_valid_r || u_dut.u_cmpl.job_busy_r || u_dut.u_cmpl.gen_last_r);
   a_derive_state :
   assert property (@(posedge i_clk) !armed_r || 5'(u_dut.u_derive.state_r) <= DERIVE_LAST);
   a_srst_state :

@@ -13,6 +13,9 @@ module ym_sched_iter_prove
   input logic         i_flush_valid,
   input logic         i_flush_tag,
   input logic [1:0]   i_handed_off,
+  input logic         i_verdict_valid,
+  input logic         i_verdict_tag,
+  input logic         i_drain_done,
   input logic [1:0]   i_side_complete,
   input logic [TIME_W-1:0] i_time,
   input logic [RESV_W-1:0] i_reserve
@@ -60,6 +63,11 @@ module ym_sched_iter_prove
     .i_flush_valid(i_flush_valid),
     .i_flush_tag(i_flush_tag),
     .i_handed_off(i_handed_off),
+    .i_verdict_valid(i_verdict_valid),
+    .i_verdict_tag(i_verdict_tag),
+    .o_soft_end(),
+    .o_soft_end_tag(),
+    .i_drain_done(i_drain_done),
     .i_side_complete(i_side_complete),
     .o_dec_release(),
     .o_dec_release_side(),
@@ -107,7 +115,7 @@ module ym_sched_iter_prove
   always_comb begin
     if (live && u_sched.budget_stop) begin
       assert (!u_sched.gen_in_pre_r);
-      assert (u_sched.gen_iter_r - ITER_CNT_W'(u_sched.gen_pre_r) >=
+      assert (u_sched.gen_iter_r - ITER_CNT_W'(u_sched.blk_pre) >=
               ITER_CNT_W'(blk_ctx[u_sched.gen_tag_r].min_iter));
       assert (blk_ctx[u_sched.gen_tag_r].budget_en);
     end
@@ -117,29 +125,36 @@ module ym_sched_iter_prove
   // is the maximum plus the pre-iterations it runs, never more than the block's pre_iter.
   always_comb begin
     if (live) begin
-      if (u_sched.nxt_valid_r) assert (u_sched.nxt_r.ctx.max_iter != '0);
+      if (u_sched.blk_next_valid) assert (u_sched.blk_next.ctx.max_iter != '0);
       if (u_sched.gen_active_r) begin
-        assert (in_bound(u_sched.gen_iter_r, u_sched.gen_limit_r));
-        assert (u_sched.gen_limit_r == ITER_CNT_W'(blk_ctx[u_sched.gen_tag_r].max_iter) +
-                                       ITER_CNT_W'(u_sched.gen_pre_r));
-        assert (u_sched.gen_pre_r <= blk_ctx[u_sched.gen_tag_r].pre_iter);
-        assert (u_sched.gen_stop_from_r == ITER_CNT_W'(blk_ctx[u_sched.gen_tag_r].min_iter) +
-                                           ITER_CNT_W'(u_sched.gen_pre_r));
+        assert (in_bound(u_sched.gen_iter_r, u_sched.blk_limit));
+        assert (u_sched.blk_limit == ITER_CNT_W'(blk_ctx[u_sched.gen_tag_r].max_iter) +
+                                       ITER_CNT_W'(u_sched.blk_pre));
+        assert (u_sched.blk_pre <= blk_ctx[u_sched.gen_tag_r].pre_iter);
+        assert (u_sched.blk_stop_from == ITER_CNT_W'(blk_ctx[u_sched.gen_tag_r].min_iter) +
+                                           ITER_CNT_W'(u_sched.blk_pre));
         assert (u_sched.gen_budget_en_r == blk_ctx[u_sched.gen_tag_r].budget_en);
         if (u_sched.gen_in_pre_r) begin
-          assert (u_sched.gen_iter_r <= ITER_CNT_W'(u_sched.gen_pre_r));
+          assert (u_sched.gen_iter_r <= ITER_CNT_W'(u_sched.blk_pre));
         end else begin
-          assert (u_sched.gen_iter_r > ITER_CNT_W'(u_sched.gen_pre_r));
+          assert (u_sched.gen_iter_r > ITER_CNT_W'(u_sched.blk_pre));
         end
         if (u_sched.gen_iter_first_r) begin
-          assert (u_sched.gen_row_r == LAYER_ROW[u_sched.gen_bg2_r][0]);
-          assert (u_sched.gen_deg_r == ROW_DEG[u_sched.gen_bg2_r][LAYER_ROW[u_sched.gen_bg2_r][0]]);
+          assert (u_sched.gen_row_r == LAYER_ROW[u_sched.blk_bg2][0]);
+          assert (u_sched.gen_deg_r == ROW_DEG[u_sched.blk_bg2][LAYER_ROW[u_sched.blk_bg2][0]]);
           assert (u_sched.gen_k_r < u_sched.gen_deg_r);
           assert (!u_sched.gen_ext_r && !u_sched.gen_last_r);
         end
       end
       if (u_sched.gen_blk_first_r) begin
         assert (u_sched.gen_active_r && (u_sched.gen_k_r == '0) && u_sched.gen_iter_first_r);
+        assert (u_sched.gen_iter_r == ITER_CNT_W'(1));
+      end
+      // The first circulant of a block's first iteration is still marked, so a soft_en block
+      // waits for a verdict only at a later iteration
+      if (u_sched.gen_active_r && u_sched.gen_iter_first_r && (u_sched.gen_k_r == '0) &&
+          (u_sched.gen_iter_r == ITER_CNT_W'(1))) begin
+        assert (u_sched.gen_blk_first_r);
       end
     end
   end
@@ -158,13 +173,15 @@ module ym_sched_iter_prove
       if (u_sched.mod_valid_r) begin
         assert (in_bound(u_sched.mod_circ_r.iter, bound(blk_ctx[u_sched.mod_circ_r.tag])));
         if (u_sched.mod_circ_r.tag != u_sched.gen_tag_r) begin
-          assert (u_sched.gen_active_r && u_sched.gen_iter_first_r && (u_sched.gen_k_r <= DEG_W'(1)));
+          assert (u_sched.gen_active_r && u_sched.gen_iter_first_r && (u_sched.gen_k_r <= DEG_W'(1)) &&
+                  (u_sched.gen_iter_r == ITER_CNT_W'(1)));
         end
       end
       if (u_sched.iss_valid_r) begin
         assert (in_bound(u_sched.iss_circ_r.iter, bound(blk_ctx[u_sched.iss_circ_r.tag])));
         if (u_sched.iss_circ_r.tag != u_sched.gen_tag_r) begin
-          assert (u_sched.gen_active_r && u_sched.gen_iter_first_r && (u_sched.gen_k_r <= DEG_W'(2)));
+          assert (u_sched.gen_active_r && u_sched.gen_iter_first_r && (u_sched.gen_k_r <= DEG_W'(2)) &&
+                  (u_sched.gen_iter_r == ITER_CNT_W'(1)));
         end
       end
     end
