@@ -6,7 +6,9 @@ dv/tb/ym_tb_axil_drv.sv
 dv/tb/ym_tb_stream_src.sv
 dv/tb/ym_tb_axi_check.sv
 dv/tb/ym_tb_checker.sv
+dv/tb/ym_tb_soft_check.sv
 dv/tb/ym_tb_cover.sv
 dv/tb/ym_tb_cover_cores.sv
 dv/tb/ym_tb_cover_budget.sv
+dv/tb/ym_tb_cover_soft.sv
 dv/tb/ym_tb.sv

@@ -16,6 +16,8 @@ module ym_tb
   localparam longint unsigned KERNEL_ONLY_WAIT = 50_000;
   localparam int RACE_OFFSETS = 8;
   localparam int OUTPUT_WAIT = (DEC_CORES > 1) ? 96 : 32;
+  localparam longint unsigned COMPLETION_BASE = 256;
+  localparam longint unsigned SOFT_READOUT_TAIL = 48;
 
   logic i_clk;
   logic i_rst_n;
@@ -130,6 +132,24 @@ module ym_tb
     .*
   );
 
+  ym_tb_soft_check u_soft_check (
+    .i_clk(i_clk),
+    .i_rst_n(model_rst_n && i_rst_n),
+    .i_awvalid(o_m_axi_host_awvalid),
+    .i_awready(i_m_axi_host_awready),
+    .i_awid(o_m_axi_host_awid),
+    .i_awaddr(o_m_axi_host_awaddr),
+    .i_awlen(o_m_axi_host_awlen),
+    .i_wvalid(o_m_axi_host_wvalid),
+    .i_wready(i_m_axi_host_wready),
+    .i_wstrb(o_m_axi_host_wstrb),
+    .i_wlast(o_m_axi_host_wlast),
+    .i_bvalid(i_m_axi_host_bvalid),
+    .i_bready(o_m_axi_host_bready),
+    .i_bid(i_m_axi_host_bid),
+    .i_bresp(i_m_axi_host_bresp)
+  );
+
   ym_tb_cover #(.DEC_CORES(DEC_CORES)) u_cover (.*);
 
   ym_tb_cover_cores #(
@@ -140,6 +160,8 @@ module ym_tb
   );
 
   ym_tb_cover_budget #(.DEC_CORES(DEC_CORES)) u_cover_budget (.*);
+
+  ym_tb_cover_soft #(.DEC_CORES(DEC_CORES)) u_cover_soft (.*);
 
   // Register driver
   ym_tb_axil_drv u_regs (
@@ -302,6 +324,8 @@ module ym_tb
   longint unsigned release_cycle;
   bit deadline_irq_seen = 0;
   int unsigned irq_clear_index = 0;
+  int unsigned srst_cmpl_index = 0;
+  int unsigned soft_bound_checks = 0;
 
   // Soft-reset window bookkeeping
   bit srst_watch = 0;
@@ -407,6 +431,8 @@ module ym_tb
   int unsigned srst_desc_open;
   int unsigned srst_out_open;
   int unsigned srst_cmpl_open;
+  int unsigned srst_soft_open;
+  bit srst_draining;
 
   always @(posedge i_clk) begin
     bit aw_now;
@@ -437,6 +463,8 @@ module ym_tb
           srst_desc_open = desc_reads_open;
           srst_out_open = out_writes_open;
           srst_cmpl_open = cmpl_writes_open;
+          srst_soft_open = u_soft_check.soft_open;
+          srst_draining = u_cover_soft.draining != '0;
         end
       end
     end
@@ -650,8 +678,8 @@ module ym_tb
   endfunction
 
   function automatic bit host_soft_reset();
-    return cfg.has("soft_reset_at_desc_ar") || cfg.has("soft_reset_at_out_aw") ||
-        cfg.has("soft_reset_at_cmpl_aw");
+    return cfg.has("soft_reset_at_desc_ar") || cfg.has("soft_reset_at_out_aw") || cfg.has(
+        "soft_reset_at_cmpl_aw") || cfg.has("soft_reset_at_soft_aw") || cfg.has("soft_reset_at_drain");
   endfunction
 
   // Load config.txt and every case file
@@ -716,6 +744,10 @@ module ym_tb
             "soft_reset_at_out_aw"
         )) + int'(cfg.has(
             "soft_reset_at_cmpl_aw"
+        )) + int'(cfg.has(
+            "soft_reset_at_soft_aw"
+        )) + int'(cfg.has(
+            "soft_reset_at_drain"
         )) > 1)
       note_error("a case has one soft-reset trigger");
     if (host_soft_reset() && !cfg.has("soft_reset_pause_beat"))
@@ -737,10 +769,12 @@ module ym_tb
       note_error($sformatf("cannot open %s/expect_jobs.txt", case_dir));
     else
       $display(
-          "[tb] expect_jobs.txt: %0d completions, %0d budget results",
+          "[tb] expect_jobs.txt: %0d completions, %0d budget results, %0d soft_en jobs",
           expect_jobs.job.size(),
-          expect_jobs.count.num()
+          expect_jobs.count.num(),
+          expect_jobs.streams.size()
       );
+    u_soft_check.load(expect_jobs);
     if (desc_refill) begin
       descriptors = read_file("descriptors.hex", FILE_MEM, 1);
       if (descriptors != null && descriptors.size() != int'(num_jobs))
@@ -782,6 +816,7 @@ module ym_tb
     u_llr_src.rng = (seed * 32'hC2B2_AE3D) ^ 32'h0013_5790 | 32'h1;
     u_regs.rng = (seed * 32'h27D4_EB2F) ^ 32'h0246_8ACE | 32'h1;
     u_host_mem.rresp_err_id = int'(HOST_ID_DESC);
+    u_host_mem.soft_id = int'(HOST_ID_SOFT);
     u_host_mem.trace = case_flag("trace_bursts");
     u_harq_mem.trace = case_flag("trace_bursts");
 
@@ -789,7 +824,7 @@ module ym_tb
     foreach (cfg.inject[i]) begin
       if (cfg.inject[i].job >= 0) begin
         if (!serial) setup_error("inject_job needs serial 1");
-        if (!(cfg.inject[i].kind inside {"harq_bresp_err", "harq_rresp_err", "host_bresp_err"}))
+        if (!(cfg.inject[i].kind inside {"harq_bresp_err", "harq_rresp_err", "host_bresp_err", "soft_bresp_err"}))
           setup_error($sformatf("unknown inject kind %s", cfg.inject[i].kind));
         continue;
       end
@@ -797,6 +832,7 @@ module ym_tb
         "harq_bresp_err": u_harq_mem.bresp_err_at.push_back(cfg.inject[i].index);
         "harq_rresp_err": u_harq_mem.rresp_err_at.push_back(cfg.inject[i].index);
         "host_bresp_err": u_host_mem.bresp_err_at.push_back(cfg.inject[i].index);
+        "soft_bresp_err": u_host_mem.soft_bresp_err_at.push_back(cfg.inject[i].index);
         "desc_rresp_err": u_host_mem.rresp_err_at.push_back(cfg.inject[i].index);
         default: setup_error($sformatf("unknown inject kind %s", cfg.inject[i].kind));
       endcase
@@ -820,6 +856,7 @@ module ym_tb
     time_written = 0;
     deadline_irq_seen = 0;
     irq_clear_index = 0;
+    srst_cmpl_index = 0;
   endfunction
 
   // Reset everything, then write and read a register and offer a stream beat in the first cycle
@@ -943,6 +980,7 @@ module ym_tb
     expect_reg(REG_ERR_DEADLINE, 0, '1, "ERR_DEADLINE after reset");
     expect_reg(REG_ITER_CYCLES, 0, '1, "ITER_CYCLES0 after reset");
     expect_reg(REG_ITER_CYCLES + 12'h4, 0, '1, "ITER_CYCLES1 after reset");
+    expect_reg(REG_PERF_SOFT_BLOCKS, 0, '1, "PERF_SOFT_BLOCKS after reset");
     u_regs.write_ok(REG_BUDGET_RESERVE, '1);
     expect_reg(REG_BUDGET_RESERVE, 32'h0000_FFFF, '1, "BUDGET_RESERVE written with ones");
     u_regs.write_ok(REG_BUDGET_RESERVE, 32'(budget_reserve));
@@ -1055,8 +1093,12 @@ module ym_tb
           index = u_harq_mem.counted_reads + cfg.inject[i].index;
           u_harq_mem.rresp_err_at.push_back(index);
         end
+        "soft_bresp_err": begin
+          index = u_host_mem.soft_writes + cfg.inject[i].index;
+          u_host_mem.soft_bresp_err_at.push_back(index);
+        end
         default: begin
-          index = u_host_mem.write_bursts + cfg.inject[i].index;
+          index = u_host_mem.counted_writes + cfg.inject[i].index;
           u_host_mem.bresp_err_at.push_back(index);
         end
       endcase
@@ -1276,6 +1318,14 @@ module ym_tb
       $display("[tb] cycle %0d: %0d jobs submitted, soft reset at output write %0d", cycle, num_jobs,
                cfg.get("soft_reset_at_out_aw", 0));
       while (out_aw_count < cfg.get("soft_reset_at_out_aw", 0)) @(posedge i_clk);
+    end else if (cfg.has("soft_reset_at_soft_aw")) begin
+      $display("[tb] cycle %0d: %0d jobs submitted, soft reset at soft-output write %0d", cycle, num_jobs,
+               cfg.get("soft_reset_at_soft_aw", 0));
+      while (u_soft_check.soft_aw_count < cfg.get("soft_reset_at_soft_aw", 0)) @(posedge i_clk);
+    end else if (cfg.has("soft_reset_at_drain")) begin
+      $display("[tb] cycle %0d: %0d jobs submitted, soft reset at drain %0d", cycle, num_jobs, cfg.get(
+               "soft_reset_at_drain", 0));
+      while (u_cover_soft.drains_started < cfg.get("soft_reset_at_drain", 0)) @(posedge i_clk);
     end else begin
       $display("[tb] cycle %0d: %0d jobs submitted, soft reset at completion write %0d", cycle, num_jobs,
                cfg.get("soft_reset_at_cmpl_aw", 0));
@@ -1294,9 +1344,14 @@ module ym_tb
       note_error("no output write open when the soft reset was requested");
     else if (cfg.has("soft_reset_at_cmpl_aw") && srst_cmpl_open == 0)
       note_error("no completion write open when the soft reset was requested");
+    else if (cfg.has("soft_reset_at_soft_aw") && srst_soft_open == 0)
+      note_error("no soft-output write open when the soft reset was requested");
+    else if (cfg.has("soft_reset_at_drain") && !srst_draining)
+      note_error("no drain of soft values in progress when the soft reset was requested");
     $display(
-        "[tb] soft reset requested with %0d descriptor reads, %0d output writes and %0d completion writes open",
-        srst_desc_open, srst_out_open, srst_cmpl_open);
+        "[tb] soft reset requested with %0d descriptor reads, %0d output writes, %0d completion writes and %0d soft-output writes open, drain %s",
+        srst_desc_open, srst_out_open, srst_cmpl_open, srst_soft_open,
+        srst_draining ? "in progress" : "idle");
   endfunction
 
   // Hold a soft reset until one core decodes a kernel-only side while another one's result waits
@@ -1421,6 +1476,8 @@ module ym_tb
     u_regs.write_ok(REG_IRQ_STATUS, '1);
     deadline_irq_seen = 0;
     irq_clear_index = cmpl_entry.size();
+    srst_cmpl_index = cmpl_entry.size();
+    u_soft_check.soft_reset_done();
     if (host_soft_reset()) begin
       expect_reg(REG_CMPL_PROD, 0, '1, "CMPL_PROD after soft reset");
       expect_reg(REG_DESC_PROD, jobs_after % desc_size, '1, "DESC_PROD written during the soft reset");
@@ -1564,11 +1621,52 @@ module ym_tb
       note_error($sformatf("early_start: no four completions from job %0d", early_start_first));
   endtask
 
+  // Drain and read-out of one soft block: its columns, the fixed drain latency and its runs
+  function automatic longint unsigned soft_block_time(longint unsigned block_key);
+    ym_tb_soft_block_t block;
+    longint unsigned runs;
+    block = expect_jobs.softblk[block_key];
+    runs = block.qm * ((block.e + 64 * block.qm - 1) / (64 * block.qm)) +
+        2 * block.qm * ((block.e + block.qm * (block.ncb - block.fillers) - 1) /
+                        (block.qm * (block.ncb - block.fillers)));
+    return SOFT_DRAIN_COLS + T_DRAIN_FIXED + runs + SOFT_READOUT_TAIL;
+  endfunction
+
+  // Cycles from the end time of soft_en job k to its completion write, or 0 where the bound does not
+  // apply. The completion waits for the read-out of the job's last block and of the soft block
+  // dispatched before it, besides what a plain job waits for.
+  function automatic longint unsigned soft_latency_bound(int k, int unsigned blocks);
+    ym_tb_soft_latency_t inputs;
+    longint unsigned last;
+    longint unsigned host_lat;
+    longint unsigned bound;
+    int position;
+    if (!expect_jobs.softlat.exists(k)) begin
+      note_error($sformatf("completion %0d: soft_en job without a softlat line", k));
+      return 0;
+    end
+    inputs = expect_jobs.softlat[k];
+    if (!inputs.apply || blocks == 0) return 0;
+    last = ym_tb_job_file::key(k, blocks - 1);
+    position = -1;
+    foreach (expect_jobs.softblk_order[i]) if (expect_jobs.softblk_order[i] == last) position = i;
+    if (position < 0) begin
+      note_error($sformatf("completion %0d: no softblk line for its last block %0d", k, blocks - 1));
+      return 0;
+    end
+    host_lat = cfg.get("host_lat_max", cfg.get("host_lat_min", 1));
+    bound = COMPLETION_BASE + inputs.out_beats + 4 * host_lat + soft_block_time(last);
+    if (inputs.harq_en) bound += 3 * cfg.get("harq_lat_max", cfg.get("harq_lat_min", 1));
+    if (position > 0) bound += soft_block_time(expect_jobs.softblk_order[position-1]);
+    return bound;
+  endfunction
+
   // End time of a completion against the testbench's own view of TIME
   function automatic void check_end_time(int k, ym_tb_job_t job, logic [TIME_W-1:0] end_time,
                                          inout logic [TIME_W-1:0] previous, inout bit have_previous);
     logic [TIME_W-1:0] written;
     longint waited;
+    longint unsigned soft_bound;
     string label;
     label = $sformatf("completion %0d (tag %h)", k, job.tag);
     if (!time_written) begin
@@ -1593,6 +1691,19 @@ module ym_tb
                  end_time,
                  job.latency
                  ));
+    if (u_soft_check.is_soft(k)) begin
+      soft_bound = soft_latency_bound(k, job.blocks);
+      if (soft_bound != 0) soft_bound_checks++;
+      if (soft_bound != 0 && waited > longint'(soft_bound))
+        note_error($sformatf(
+                   "%s: soft_en completion written %0d cycles after the end time %h, more than the soft bound %0d",
+                   label,
+                   waited,
+                   end_time,
+                   soft_bound
+                   ));
+      if (latency_mode) $display("SOFT_LATENCY job=%0d cycles=%0d bound=%0d", k, waited, soft_bound);
+    end
     previous = end_time;
     have_previous = 1;
   endfunction
@@ -1614,7 +1725,12 @@ module ym_tb
     ym_tb_count_t result;
     string label;
     logic [AXI_ADDR_W-1:0] addr;
+    int soft_lines[$];
+    longint unsigned tail;
     sum = 0;
+
+    // A soft_en block also drains before it ends
+    tail = u_soft_check.is_soft(k) ? T_TAIL_SOFT : T_TAIL;
     all_ok = 1;
     shares = '0;
     for (int unsigned r = 0; r < job.blocks; r++) begin
@@ -1654,10 +1770,28 @@ module ym_tb
         out_mask[addr] |= expect_jobs.bits_mask[i];
       end
 
+      // Soft values of the block at the same count
+      if (expect_jobs.softbits_lines.exists(ym_tb_job_file::key(k, r, count))) begin
+        soft_lines = expect_jobs.softbits_lines[ym_tb_job_file::key(k, r, count)];
+        foreach (soft_lines[n]) begin
+          int line;
+          line = soft_lines[n];
+          addr = expect_jobs.softbits_addr[line];
+          if (!out_data.exists(addr)) begin
+            out_data[addr] = '0;
+            out_mask[addr] = '0;
+          end
+          out_data[addr] |= expect_jobs.softbits_data[line];
+          out_mask[addr] |= expect_jobs.softbits_mask[line];
+        end
+      end else if (u_soft_check.is_soft(k)) begin
+        note_error($sformatf("%s: no soft values listed at %0d iterations", label, count));
+      end
+
       // Rules of the budget that hold while the host takes every write at once
       if (budget_rules && stop && time_diff(
               job.deadline, end_time
-          ) >= longint'(expect_jobs.t_iter[block] + T_TAIL + expect_jobs.reserve[block] + OUTPUT_WAIT))
+          ) >= longint'(expect_jobs.t_iter[block] + tail + expect_jobs.reserve[block] + OUTPUT_WAIT))
         note_error($sformatf(
                    "%s: stopped by the budget, yet the job ends %0d cycles before its deadline, T_iter %0d, reserve %0d",
                    label,
@@ -1740,8 +1874,13 @@ module ym_tb
     int unsigned compared;
     int unsigned sweep_count;
     int unsigned sweep_jobs;
+    int unsigned soft_blocks;
+    int unsigned soft_blocks_after;
+    bit soft_err;
     string label;
     have_previous = 0;
+    soft_blocks = 0;
+    soft_blocks_after = 0;
     sweep_count = 0;
     sweep_jobs = 0;
     stops = 0;
@@ -1761,6 +1900,10 @@ module ym_tb
         note_error($sformatf("%s: written with tag %h", label, entry[TAG_W-1:0]));
         continue;
       end
+      if (u_soft_check.is_soft(k)) begin
+        soft_blocks += job.blocks;
+        if (k >= int'(srst_cmpl_index)) soft_blocks_after += job.blocks;
+      end
 
       // Counted whatever the write response, as the counters do
       for (int unsigned r = 0; r < 8 * (CMPL_BYTES - CMPL_STOP_BYTE); r++) begin
@@ -1774,7 +1917,14 @@ module ym_tb
       if (k >= cmpl_entry_resp.size() || cmpl_entry_resp[k] != AXI_RESP_OKAY) continue;
 
       end_time = entry[8*CMPL_END_TIME_BYTE+:TIME_W];
-      if (entry[8*2+7]) note_error($sformatf("%s: bit 7 of byte 2 set", label));
+      soft_err = u_soft_check.soft_error(k);
+      if (entry[8*2+CST_SOFT_ERR] != soft_err)
+        note_error($sformatf(
+                   "%s: soft_err %0d, expected %0d from the responses of its soft writes",
+                   label,
+                   entry[8*2+CST_SOFT_ERR],
+                   soft_err
+                   ));
       if (job.blocks == 0) begin
         if (end_time != '0) note_error($sformatf("%s: end time %h without code blocks", label, end_time));
         continue;
@@ -1816,7 +1966,7 @@ module ym_tb
       compared++;
       if (differ != '0)
         note_error($sformatf(
-                   "budget output beat %h differs from the model at the reported counts, mask %h",
+                   "budget output or soft beat %h differs from the model at the reported counts, mask %h",
                    addr,
                    out_mask[addr]
                    ));
@@ -1827,6 +1977,17 @@ module ym_tb
     if (soft_reset_requested() ? data < stops : data != stops)
       note_error($sformatf("PERF_BUDGET_STOPS %0d, the completions hold %0d budget-stop bits", data, stops));
     expect_reg(REG_ERR_DEADLINE, misses, '1, "ERR_DEADLINE against the completions");
+
+    // Every block of a completed soft_en job was read out of the export buffer
+    u_regs.read_ok(REG_PERF_SOFT_BLOCKS, data);
+    if (soft_reset_requested() && data < soft_blocks_after)
+      note_error($sformatf(
+                 "PERF_SOFT_BLOCKS %0d, the soft_en completions after the soft reset hold %0d blocks",
+                 data,
+                 soft_blocks_after
+                 ));
+    if (!soft_reset_requested() && data != soft_blocks)
+      note_error($sformatf("PERF_SOFT_BLOCKS %0d, soft_en completions hold %0d blocks", data, soft_blocks));
     expect_reg(REG_ITER_CYCLES, 0, 32'hFFFF_0000, "ITER_CYCLES0 upper bits");
     expect_reg(REG_ITER_CYCLES + 12'h4, 0, DEC_CORES > 1 ? 32'hFFFF_0000 : '1, "ITER_CYCLES1 at the end");
     u_regs.read_ok(REG_IRQ_STATUS, data);
@@ -1844,8 +2005,9 @@ module ym_tb
       note_error($sformatf(
                  "%0d budget stops, the case allows at most %0d", stops, cfg.get("max_budget_stops", 0)));
     $display(
-        "[tb] completions: %0d checked, %0d budget jobs with %0d output beats, %0d budget stops, %0d deadline misses, rules %s",
-        cmpl_entry.size(), budget_jobs, compared, stops, misses, budget_rules ? "on" : "off");
+        "[tb] completions: %0d checked, %0d budget jobs with %0d output beats, %0d budget stops, %0d deadline misses, rules %s, %0d soft bounds checked",
+        cmpl_entry.size(), budget_jobs, compared, stops, misses, budget_rules ? "on" : "off",
+        soft_bound_checks);
   endtask
 
   // End-of-case checks
@@ -1859,6 +2021,7 @@ module ym_tb
     void'(compare_image(expect_harq, 1, "HARQ memory"));
     if (expect_harq_bursts != null) compare_harq_bursts(expect_harq_bursts);
     check_completions();
+    u_soft_check.final_check(cmpl_entry.size());
     for (int i = 0; i < expect_regs.size(); i++) begin
       expect_reg(AXIL_ADDR_W'(expect_regs.addr[i]), expect_regs.data[i][31:0], expect_regs.mask[i][31:0],
                  "end of case");

@@ -57,13 +57,17 @@ module ym_tb_axi_mem
   int unsigned max_outstanding = 32;
   int unsigned rng = 32'h2545_F491;
   int unsigned bresp_err_at[$];
+  int unsigned soft_bresp_err_at[$];
   int unsigned rresp_err_at[$];
   int rresp_err_id = -1;
+  int soft_id = -1;
   bit trace = 0;
 
   // Statistics since the last model reset
   longint unsigned cycle = 0;
   int unsigned write_bursts = 0;
+  int unsigned counted_writes = 0;
+  int unsigned soft_writes = 0;
   int unsigned read_bursts = 0;
   int unsigned counted_reads = 0;
   int unsigned write_beats = 0;
@@ -173,6 +177,8 @@ module ym_tb_axi_mem
     b_queue.delete();
     r_queue.delete();
     write_bursts = 0;
+    counted_writes = 0;
+    soft_writes = 0;
     read_bursts = 0;
     counted_reads = 0;
     write_beats = 0;
@@ -257,10 +263,18 @@ module ym_tb_axi_mem
           beat.addr = aw.addr + AXI_ADDR_W'(i * BEAT_BYTES);
           w_pending.push_back(beat);
         end
-        resp = listed(bresp_err_at, write_bursts) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+
+        // Soft-output bursts are counted apart, because they interleave with the others by timing
+        if (soft_id >= 0 && int'(aw.id) == soft_id) begin
+          soft_writes++;
+          resp = listed(soft_bresp_err_at, soft_writes) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+        end else begin
+          counted_writes++;
+          resp = listed(bresp_err_at, counted_writes) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+        end
         if (resp != AXI_RESP_OKAY) begin
           error_responses++;
-          $display("[tb] %s: SLVERR on write burst %0d at %h", NAME, write_bursts, aw.addr);
+          $display("[tb] %s: SLVERR on write burst %0d at %h, ID %0d", NAME, write_bursts, aw.addr, aw.id);
         end
         b_queue.push_back('{id: aw.id, resp: resp, due: cycle + latency(), beats: aw.len + 1});
       end

@@ -182,7 +182,7 @@ module ym_tb_checker
   // Host port IDs
   a_host_write_id :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_m_axi_host_awvalid |-> o_m_axi_host_awid inside {HOST_ID_OUT, HOST_ID_CMPL})
+    o_m_axi_host_awvalid |-> o_m_axi_host_awid inside {HOST_ID_OUT, HOST_ID_CMPL, HOST_ID_SOFT})
   else note_error($sformatf("m_axi_host: write ID %0d", o_m_axi_host_awid));
 
   a_host_read_id :

@@ -604,19 +604,18 @@ module ym_tb_cover
   wire app_both_lanes = |core_both_lanes;
   wire app_pair = |core_pair;
 
-  // Channel-buffer side states, the loader and the side at the head of the load order
+  // Channel-buffer side states, the loader and the side at the head of the load order. The
+  // states are matched by name, because Verilator stops with an internal error on a hierarchical
+  // reference to an enumeration constant of the one-core channel buffer.
   logic [SIDES-1:0] chbuf_free;
   logic [SIDES-1:0] chbuf_kernel;
   logic [SIDES-1:0] chbuf_dec_load;
   logic [SIDES-1:0] chbuf_done_load;
   for (genvar s = 0; s < SIDES; s++) begin : g_side
-    assign chbuf_free[s] = ym_tb.u_dut.u_chbuf.side_state_r[s] == ym_tb.u_dut.u_chbuf.SIDE_FREE;
-    assign chbuf_kernel[s] = ym_tb.u_dut.u_chbuf.side_state_r[s] ==
-                             ym_tb.u_dut.u_chbuf.SIDE_KERNEL;
-    assign chbuf_dec_load[s] = ym_tb.u_dut.u_chbuf.side_state_r[s] ==
-                               ym_tb.u_dut.u_chbuf.SIDE_DEC_LOAD;
-    assign chbuf_done_load[s] = ym_tb.u_dut.u_chbuf.side_state_r[s] ==
-                                ym_tb.u_dut.u_chbuf.SIDE_DONE_LOAD;
+    assign chbuf_free[s] = ym_tb.u_dut.u_chbuf.side_state_r[s].name() == "SIDE_FREE";
+    assign chbuf_kernel[s] = ym_tb.u_dut.u_chbuf.side_state_r[s].name() == "SIDE_KERNEL";
+    assign chbuf_dec_load[s] = ym_tb.u_dut.u_chbuf.side_state_r[s].name() == "SIDE_DEC_LOAD";
+    assign chbuf_done_load[s] = ym_tb.u_dut.u_chbuf.side_state_r[s].name() == "SIDE_DONE_LOAD";
   end
   wire chbuf_blk_wait = ym_tb.u_dut.u_chbuf.i_ch_blk_valid && !ym_tb.u_dut.u_chbuf.o_ch_blk_ready;
   wire chbuf_offer_kernel = |ym_tb.u_dut.u_chbuf.o_dec_blk_valid &&

@@ -83,9 +83,11 @@ module ym_tb_cover_cores
     assign kernel_read_side[c] = ym_tb.u_dut.g_core[c].u_dec.o_ch_rd0_side;
   end
 
+  // Match side states by name, because Verilator stops with an internal error on a
+  // hierarchical reference to an enumeration constant of the one-core channel buffer.
   logic [SIDES-1:0] side_busy;
   for (genvar s = 0; s < SIDES; s++) begin : g_side
-    assign side_busy[s] = ym_tb.u_dut.u_chbuf.side_state_r[s] != ym_tb.u_dut.u_chbuf.SIDE_FREE;
+    assign side_busy[s] = ym_tb.u_dut.u_chbuf.side_state_r[s].name() != "SIDE_FREE";
   end
 
   wire srst_clear = ym_tb.u_dut.g_core[0].u_dec.i_srst_clear;

@@ -265,6 +265,31 @@ package ym_tb_pkg;
     int lines;
   } ym_tb_count_t;
 
+  // Soft-output stream of one soft_en job, from its soft line
+  typedef struct {
+    int unsigned cmpl;
+    logic [AXI_ADDR_W-1:0] addr;
+    longint unsigned g;
+    bit mode;
+    int unsigned beats;
+    longint unsigned e_last;
+    bit legal;
+  } ym_tb_soft_job_t;
+
+  // Inputs of the soft completion bound: one per job and one per block
+  typedef struct {
+    bit apply;
+    int unsigned out_beats;
+    bit harq_en;
+  } ym_tb_soft_latency_t;
+
+  typedef struct {
+    int unsigned qm;
+    longint unsigned e;
+    longint unsigned ncb;
+    longint unsigned fillers;
+  } ym_tb_soft_block_t;
+
   localparam int unsigned LATE_ANY = 2;
   localparam int unsigned SWEEP_FIRST = 2;
   localparam int unsigned SWEEP_LAST = 3;
@@ -279,6 +304,14 @@ package ym_tb_pkg;
     logic [AXI_ADDR_W-1:0] bits_addr[$];
     logic [63:0] bits_mask[$];
     logic [AXI_DATA_W-1:0] bits_data[$];
+    ym_tb_soft_job_t streams[$];
+    logic [AXI_ADDR_W-1:0] softbits_addr[$];
+    logic [63:0] softbits_mask[$];
+    logic [AXI_DATA_W-1:0] softbits_data[$];
+    int softbits_lines[longint unsigned][$];
+    ym_tb_soft_latency_t softlat[int unsigned];
+    ym_tb_soft_block_t softblk[longint unsigned];
+    longint unsigned softblk_order[$];
 
     static function longint unsigned key(int unsigned k, int unsigned r, int unsigned n = 0);
       return (longint'(k) << 24) | (longint'(r) << 8) | longint'(n);
@@ -296,6 +329,9 @@ package ym_tb_pkg;
       longint unsigned count_key;
       ym_tb_job_t entry;
       ym_tb_count_t result;
+      ym_tb_soft_job_t stream;
+      ym_tb_soft_latency_t latency;
+      ym_tb_soft_block_t block;
       fd = $fopen(path, "r");
       if (fd == 0) return -1;
       line_number = 0;
@@ -363,6 +399,60 @@ package ym_tb_pkg;
             bits_mask.push_back(value[4]);
             bits_data.push_back(hex_word(words[6], where));
             count[count_key].lines++;
+          end
+          "soft": begin
+            if (words.size() != 8) begin
+              note_error($sformatf("%s: expected soft K ADDR G MODE BEATS ELAST LEGAL", where));
+              continue;
+            end
+            stream.cmpl = int'(value[0]);
+            stream.addr = value[1];
+            stream.g = value[2];
+            stream.mode = value[3][0];
+            stream.beats = int'(value[4]);
+            stream.e_last = value[5];
+            stream.legal = value[6][0];
+            if (stream.legal && longint'(stream.beats) != (stream.g + BEAT_BYTES - 1) / BEAT_BYTES)
+              note_error($sformatf("%s: %0d beats for G %0d", where, stream.beats, stream.g));
+            streams.push_back(stream);
+          end
+          "softlat": begin
+            if (words.size() != 5) begin
+              note_error($sformatf("%s: expected softlat K APPLY N HARQ", where));
+              continue;
+            end
+            latency.apply = value[1][0];
+            latency.out_beats = int'(value[2]);
+            latency.harq_en = value[3][0];
+            softlat[int'(value[0])] = latency;
+          end
+          "softblk": begin
+            if (words.size() != 7) begin
+              note_error($sformatf("%s: expected softblk K R QM E NCB F", where));
+              continue;
+            end
+            block.qm = int'(value[2]);
+            block.e = value[3];
+            block.ncb = value[4];
+            block.fillers = value[5];
+            if (block.qm == 0 || block.ncb <= block.fillers)
+              note_error(
+                  $sformatf(
+                  "%s: Qm %0d, Ncb %0d and F %0d leave no position", where, block.qm, block.ncb, block.fillers
+                  ));
+            softblk[key(int'(value[0]), int'(value[1]))] = block;
+            softblk_order.push_back(key(int'(value[0]), int'(value[1])));
+          end
+          "softbits": begin
+            count_key = key(int'(value[0]), int'(value[1]), int'(value[2]));
+            if (words.size() != 7 || !count.exists(count_key)) begin
+              note_error($sformatf("%s: expected softbits K R N ADDR MASK DATA after its count line", where));
+              continue;
+            end
+            softbits_lines[count_key].push_back(softbits_addr.size());
+            softbits_addr.push_back(value[3]);
+            softbits_mask.push_back(value[4]);
+            softbits_data.push_back(hex_word(words[6], where));
           end
           default: note_error($sformatf("%s: unknown line '%s'", where, words[0]));
         endcase

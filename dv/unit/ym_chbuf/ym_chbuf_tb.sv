@@ -192,6 +192,7 @@ module ym_chbuf_tb #(
   ym_dec_blk_t dec_blk[DEC_CORES];
   logic order_push;
   logic [CORE_W-1:0] order_core;
+  logic order_soft;
   logic order_full;
   logic [DEC_CORES-1:0] rd0_en;
   logic [DEC_CORES-1:0] rd0_side;
@@ -225,6 +226,7 @@ module ym_chbuf_tb #(
     .o_dec_blk(dec_blk),
     .o_order_push(order_push),
     .o_order_core(order_core),
+    .o_order_soft(order_soft),
     .i_order_full(order_full),
     .i_ch_rd0_en(rd0_en),
     .i_ch_rd0_side(rd0_side),
@@ -264,6 +266,7 @@ module ym_chbuf_tb #(
   int gap_pct;
   int early_release_pct;
   int kernel_offers;
+  int soft_pushes[2] = '{0, 0};
   int early_releases;
   int overlap_reads;
   int complete_checks;
@@ -547,6 +550,8 @@ module ym_chbuf_tb #(
     end
     if (slot.busy) fail($sformatf("core %0d: local slot %0d dispatched while held", c, l));
     if (dec_blk[c].ctx !== b.blk.ctx) fail($sformatf("block %0d: context differs", b.index));
+    if (order_soft !== b.blk.ctx.soft_en) fail($sformatf("block %0d: soft-order flag differs", b.index));
+    soft_pushes[b.blk.ctx.soft_en]++;
     if (dec_blk[c].active_ext !== b.active_ext) begin
       fail($sformatf("block %0d: active_ext %h, expected %h", b.index, dec_blk[c].active_ext, b.active_ext));
     end
@@ -1028,6 +1033,8 @@ module ym_chbuf_tb #(
 
     repeat (10) @(posedge clk);
     if (kernel_offers == 0 || early_releases == 0) fail("no kernel-only dispatch or release while loading");
+    if (soft_pushes[0] == 0 || soft_pushes[1] == 0) fail("order pushes did not see both soft_en values");
+    $display("%0d order pushes with soft_en, %0d without", soft_pushes[1], soft_pushes[0]);
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("%0d blocks and %0d column reads checked, %0d cycles of complete flags", blocks_checked,
              cols_checked, complete_checks);

@@ -10,7 +10,9 @@ from py3gpp.nrLDPCEncode import nrLDPCEncode, _load_basegraph
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, "..", "..", "..", "rtl", "gen"))
+sys.path.insert(0, os.path.join(HERE, "..", "..", "model"))
 import ym_tables  # noqa: E402  layer order of the specification
+from ym_model.soft import decode_block_soft  # noqa: E402  soft values of the reference model
 
 LIFT = [2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15, 16, 18, 20, 22, 24, 26, 28, 30, 32,
         36, 40, 44, 48, 52, 56, 60, 64, 72, 80, 88, 96, 104, 112, 120, 128, 144, 160, 176,
@@ -324,6 +326,91 @@ def budget_case_list(z_max):
     return cases
 
 
+def soft_case_list(z_max):
+    """soft_en blocks in both modes. budget is (min_iter, deadline) with deadline "far" or
+    "past", or None; a past deadline stops the block after exactly min_iter iterations."""
+    base = dict(offset=0, beta=1, et=0, filler=0, crc="24B", amp=8, sigma=7, pre=0, kfinal=0,
+                budget=None)
+    cases = []
+
+    def add(**kw):
+        c = dict(base)
+        c.update(kw)
+        if c["zc"] <= z_max:
+            cases.append(c)
+    # throughput shape, and every extension row with early termination
+    add(bg2=0, zc=384, active=1, max_iter=6, sigma=4, amp=10, mode=0)
+    add(bg2=0, zc=384, active="all", et=1, max_iter=6, sigma=5, mode=1)
+    add(bg2=0, zc=384, active="all", et=1, max_iter=4, sigma=0.01, amp=12, mode=0)
+    add(bg2=1, zc=208, active=8, et=1, offset=1, beta=2, max_iter=10, filler=30, crc="16",
+        sigma=6, mode=1)
+    add(bg2=0, zc=208, active=20, et=1, max_iter=3, crc="24A", filler=100, sigma=14, mode=0)
+    add(bg2=0, zc=2, active=6, et=1, max_iter=5, crc="16", sigma=2, mode=0)
+    add(bg2=1, zc=2, active="all", et=0, offset=1, beta=1, max_iter=4, crc="16", filler=4,
+        sigma=3, mode=1)
+    # a pass in a pre-iteration, and pre-iterations that fail
+    add(bg2=0, zc=64, active=4, et=1, max_iter=6, pre=2, kfinal=1, sigma=0.01, amp=12, mode=0)
+    add(bg2=0, zc=64, active=10, et=1, max_iter=8, pre=2, kfinal=1, sigma=5, mode=1)
+    add(bg2=1, zc=15, active=3, et=1, max_iter=3, crc="24B", sigma=40, amp=2, mode=1)
+    # iterations that end on a core row, the longest wait for a verdict
+    add(bg2=0, zc=384, active=0, et=1, max_iter=4, sigma=12, mode=0)
+    # iteration budget
+    add(bg2=0, zc=384, active=1, max_iter=6, sigma=9, mode=1, budget=(2, "far"))
+    add(bg2=0, zc=384, active=1, max_iter=6, sigma=9, mode=0, budget=(2, "past"))
+    add(bg2=0, zc=384, active="all", et=1, max_iter=4, sigma=11, mode=0, budget=(1, "far"))
+    return cases
+
+
+def write_soft_case(f, rng, cfg):
+    bg2, zc = cfg["bg2"], cfg["zc"]
+    ch, rows, kprime = make_block(rng, cfg)
+    history = []
+    iters, crc_ok, hd = decode(bg2, zc, ch, rows, cfg["offset"], cfg["beta"], cfg["max_iter"],
+                               cfg["et"], kprime, cfg["crc"], cfg["pre"], cfg["kfinal"], history)
+    count = None
+    min_iter, deadline = 0, "none"
+    if cfg["budget"] is not None:
+        min_iter, deadline = cfg["budget"]
+        if deadline == "past":
+            count = min_iter
+            _, crc_ok, hd = history[count - 1]
+            iters = count
+    result, soft = decode_block_soft(bg2 + 1, zc, ch, rows, kprime=kprime, crc_kind=cfg["crc"],
+                                     offset_ms=cfg["offset"], ms_offset=cfg["beta"],
+                                     max_iter=cfg["max_iter"], early_term=cfg["et"],
+                                     pre_iter=cfg["pre"], kernel_final=cfg["kfinal"],
+                                     keep="last" if count is None else "all")
+    if count is None and result.iters != iters:
+        raise SystemExit("model and unit reference disagree on the iterations of a soft block")
+    columns = soft.columns(cfg["mode"], count)
+    active_ext = 0
+    for r in rows:
+        active_ext |= 1 << (r - 4)
+    num_cb = 2 if cfg["crc"] == "24B" else 1
+    tb_crc24 = 1 if cfg["crc"] == "24A" else 0
+    f.write("%d %d %d %d %d %d %d %d %d %d %d %d %x\n" % (
+        bg2, zc, ils_of(zc), kprime, num_cb, tb_crc24, cfg["et"], cfg["offset"], cfg["beta"],
+        cfg["max_iter"], cfg["pre"], int(cfg["kfinal"]), active_ext))
+    ncols = 66 if not bg2 else 50
+    for c in range(2, 68):
+        word = 0
+        if c < ncols + 2:
+            for lane in range(zc):
+                word |= (int(ch[c][lane]) & 63) << (6 * lane)
+        f.write("%x\n" % word)
+    f.write("%d %d %d\n" % (cfg["mode"], min_iter, {"none": 0, "far": 1, "past": 2}[deadline]))
+    stop = count is not None and count < cfg["max_iter"] and not history[count - 1][0]
+    f.write("%d %d %d\n" % (iters, int(crc_ok), int(stop)))
+    write_hd(f, bg2, zc, hd)
+    f.write("%d\n" % len(columns))
+    for col, values in columns:
+        word = 0
+        for lane in range(zc):
+            word |= (int(values[lane]) & 255) << (8 * lane)
+        f.write("%d %x\n" % (col, word))
+    return iters, crc_ok, len(columns)
+
+
 def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("out_dir")
@@ -349,6 +436,15 @@ def main():
             print("budget case %d: bg%d zc %3d active %s et %d pre %d max %d -> iterations %d "
                   "crc_ok %d" % (n, 2 if cfg["bg2"] else 1, cfg["zc"], cfg["active"], cfg["et"],
                                  cfg["pre"], cfg["max_iter"], iters, ok))
+    cases = soft_case_list(args.z_max)
+    with open(os.path.join(args.out_dir, "soft.txt"), "w") as f:
+        f.write("%d\n" % len(cases))
+        for n, cfg in enumerate(cases):
+            iters, ok, cols = write_soft_case(f, rng, cfg)
+            print("soft case %2d: bg%d zc %3d active %s et %d pre %d mode %d budget %s -> iterations "
+                  "%d crc_ok %d, %d drained columns" % (n, 2 if cfg["bg2"] else 1, cfg["zc"],
+                                                       cfg["active"], cfg["et"], cfg["pre"],
+                                                       cfg["mode"], cfg["budget"], iters, ok, cols))
 
 
 if __name__ == "__main__":

@@ -8,7 +8,8 @@ module ym_dec_tb #(
   import ym_bg_pkg::*;
 
   localparam int unsigned Z_MAX = 384;
-  localparam int unsigned MAX_BLOCKS = 64;
+  localparam int unsigned MAX_BLOCKS = 96;
+  localparam int unsigned MAX_SOFT = 16;
   localparam int unsigned NUM_CB_COLS = CB_COLS;
   localparam int unsigned MAX_BUDGET = 8;
   localparam int unsigned MAX_HISTORY = 10;
@@ -54,6 +55,13 @@ module ym_dec_tb #(
   logic [RESV_W-1:0] reserve;
   logic [SLOT_IDX_W-1:0] budget_slot;
   logic [15:0] iter_cycles;
+  logic soft_req;
+  ym_cb_ctx_t soft_ctx;
+  logic soft_grant;
+  logic soft_col_valid;
+  logic [Z_MAX*LLR_W-1:0] soft_col_data;
+  logic [COL_W-1:0] soft_col_index;
+  logic soft_col_last;
 
   ym_dec #(
     .Z_MAX(Z_MAX),
@@ -84,6 +92,13 @@ module ym_dec_tb #(
     .o_dec_col_data(dec_col_data),
     .o_dec_col_index(dec_col_index),
     .o_dec_col_last(dec_col_last),
+    .o_soft_req(soft_req),
+    .o_soft_ctx(soft_ctx),
+    .i_soft_grant(soft_grant),
+    .o_soft_col_valid(soft_col_valid),
+    .o_soft_col_data(soft_col_data),
+    .o_soft_col_index(soft_col_index),
+    .o_soft_col_last(soft_col_last),
     .i_time(time_now),
     .i_reserve(reserve),
     .o_budget_slot(budget_slot),
@@ -116,6 +131,15 @@ module ym_dec_tb #(
   bit bhist_pass [MAX_BUDGET][MAX_HISTORY];
   bit bhist_crc [MAX_BUDGET][MAX_HISTORY];
   logic [Z_MAX-1:0] bhist_hd [MAX_BUDGET][MAX_HISTORY][BG1_INFO_COLS];
+
+  // soft_en blocks, held in the block arrays from soft_base on, with their drained columns
+  int num_soft;
+  int soft_base;
+  int soft_min_iter [MAX_SOFT];
+  int soft_deadline [MAX_SOFT];
+  int soft_ncols [MAX_SOFT];
+  int soft_col_exp [MAX_SOFT][SOFT_DRAIN_COLS];
+  logic [Z_MAX*LLR_W-1:0] soft_data_exp [MAX_SOFT][SOFT_DRAIN_COLS];
 
   // Read a block header and its channel columns
   task automatic read_block(input int fd, input string path, input int b, output ym_cb_ctx_t ctx,
@@ -189,6 +213,45 @@ module ym_dec_tb #(
     $display("loaded %0d budget blocks from %s", num_budget, path);
   endtask
 
+  task automatic load_soft(input string path);
+    int fd;
+    int code;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    code = $fscanf(fd, "%d", num_soft);
+    if (code != 1 || num_soft > int'(MAX_SOFT) || soft_base + num_soft > int'(MAX_BLOCKS))
+      $fatal(1, "bad block count in %s", path);
+    for (int k = 0; k < num_soft; k++) begin
+      int b;
+      int mode;
+      int stop;
+      b = soft_base + k;
+      read_block(fd, path, b, ctx_mem[b], active_mem[b], kfinal_mem[b], ch_mem[b]);
+      ctx_mem[b].cb_idx = CB_IDX_W'(b);
+      code = $fscanf(fd, "%d %d %d", mode, soft_min_iter[k], soft_deadline[k]);
+      if (code != 3) $fatal(1, "bad soft settings of soft block %0d", k);
+      ctx_mem[b].soft_en = 1'b1;
+      ctx_mem[b].soft_mode = 1'(mode);
+      exp_any[b] = 1'b0;
+      code = $fscanf(fd, "%d %d %d", exp_iters[b], exp_crc[b], stop);
+      if (code != 3) $fatal(1, "bad result of soft block %0d", k);
+      exp_stop[b] = 1'(stop);
+      for (int c = 0; c < (ctx_mem[b].bg2 ? int'(BG2_INFO_COLS) : int'(BG1_INFO_COLS)); c++) begin
+        code = $fscanf(fd, "%h", exp_hd[b][c]);
+        if (code != 1) $fatal(1, "bad hard decisions of soft block %0d", k);
+      end
+      code = $fscanf(fd, "%d", soft_ncols[k]);
+      if (code != 1 || soft_ncols[k] > int'(SOFT_DRAIN_COLS))
+        $fatal(1, "bad column count of soft block %0d", k);
+      for (int c = 0; c < soft_ncols[k]; c++) begin
+        code = $fscanf(fd, "%d %h", soft_col_exp[k][c], soft_data_exp[k][c]);
+        if (code != 2) $fatal(1, "bad drained column %0d of soft block %0d", c, k);
+      end
+    end
+    $fclose(fd);
+    $display("loaded %0d soft_en blocks from %s", num_soft, path);
+  endtask
+
   task automatic load_vectors(input string path);
     int fd;
     int code;
@@ -255,11 +318,33 @@ module ym_dec_tb #(
   longint max_tail = 0;
   int budget_stops = 0;
 
+  // Export unit model and the drain and verdict-wait measures
+  int soft_delay = 30;
+  int soft_q [$];
+  bit soft_granted = 1'b0;
+  int grant_wait = -1;
+  int drain_block = 0;
+  int drain_cols = 0;
+  longint grant_cycle = 0;
+  int drains = 0;
+  int soft_sent = 0;
+  int drain_zc [3] = '{384, 208, 2};
+  longint drain_span [3] = '{-1, -1, -1};
+  int drain_n [3] = '{0, 0, 0};
+  longint last_fire [MAX_BLOCKS];
+  longint wait_max = 0;
+  longint wait_sum = 0;
+  int waits = 0;
+  longint plain_gap_max = 0;
+  bit next_issue_open = 1'b0;
+  longint next_issue_min = 1000;
+
   initial begin
     dec_blk_valid = 1'b0;
     dec_blk = '0;
     dec_res_ready = 1'b0;
     dec_col_ready = 1'b0;
+    soft_grant = 1'b0;
     ch_rd0_data = '0;
     ch_rd1_data = '0;
     side_complete = 2'b11;
@@ -276,7 +361,7 @@ module ym_dec_tb #(
 
     // Nothing is accepted or offered while the decoder is in reset
     if (in_reset && (dec_blk_ready || dec_res_valid || dec_col_valid || dec_release ||
-                     ch_rd0_en || ch_rd1_en || issue)) begin
+                     ch_rd0_en || ch_rd1_en || issue || soft_req || soft_col_valid)) begin
       $error("handshake output high during reset at cycle %0d", cycle);
       errors++;
     end
@@ -310,6 +395,10 @@ module ym_dec_tb #(
       expect_q.delete();
       in_result = 1'b0;
       cols_seen = 0;
+      soft_q.delete();
+      soft_granted = 1'b0;
+      grant_wait = -1;
+      soft_grant <= 1'b0;
       for (int s = 0; s < 2; s++) begin
         side_busy[s] = drv_busy && (drv_side == s);
       end
@@ -329,6 +418,7 @@ module ym_dec_tb #(
       // Block accepted
       if (dec_blk_valid && dec_blk_ready) begin
         expect_q.push_back(drv_block);
+        if (ctx_mem[drv_block].soft_en) soft_q.push_back(drv_block);
         accepted++;
         drv_busy = 1'b0;
         dec_blk_valid <= 1'b0;
@@ -415,6 +505,83 @@ module ym_dec_tb #(
       end
     end
 
+    // Export unit: grant the waiting core after a random delay, then take every column
+    if (!in_reset) begin
+      if (soft_grant) begin
+        if (!soft_req) begin
+          $error("grant without a request");
+          errors++;
+        end
+        soft_granted = 1'b1;
+        next_issue_open = 1'b1;
+        grant_cycle = cycle;
+        drain_cols = 0;
+        drain_block = int'(soft_ctx.cb_idx);
+        if (soft_q.size() == 0 || soft_q[0] != drain_block) begin
+          $error("drain of block %0d, not the oldest soft_en block", drain_block);
+          errors++;
+        end
+      end
+      soft_grant <= 1'b0;
+      if (soft_req && !soft_grant && !soft_granted) begin
+        if (grant_wait < 0) grant_wait = $urandom_range(soft_delay, 0);
+        if (grant_wait == 0) soft_grant <= 1'b1;
+        grant_wait--;
+      end
+      if (soft_col_valid) begin
+        int k;
+        k = drain_block - soft_base;
+        if (!soft_granted || k < 0 || k >= num_soft) begin
+          $error("drained column %0d without a granted soft_en block", soft_col_index);
+          errors++;
+        end else if (drain_cols >= soft_ncols[k] || int'(soft_col_index) != soft_col_exp[k][drain_cols]) begin
+          $error("block %0d: drained column %0d where column %0d was due", drain_block, soft_col_index,
+                 (drain_cols < soft_ncols[k]) ? soft_col_exp[k][drain_cols] : -1);
+          errors++;
+        end else begin
+          if (soft_col_data !== soft_data_exp[k][drain_cols]) begin
+            for (int l = 0; l < int'(Z_MAX); l++) begin
+              if (soft_col_data[l*LLR_W+:LLR_W] !== soft_data_exp[k][drain_cols][l*LLR_W+:LLR_W]) begin
+                $error("block %0d mode %0d column %0d lane %0d: soft value %0d, expected %0d", drain_block,
+                       ctx_mem[drain_block].soft_mode, soft_col_index, l, $signed(
+                                                                              soft_col_data[l*LLR_W+:LLR_W]),
+                       $signed(soft_data_exp[k][drain_cols][l*LLR_W+:LLR_W]));
+                break;
+              end
+            end
+            errors++;
+          end
+          drain_cols++;
+        end
+        if (soft_granted && soft_col_last) begin
+          longint span;
+          span = cycle - grant_cycle;
+          if (k >= 0 && k < num_soft) begin
+            if (drain_cols != soft_ncols[k]) begin
+              $error("block %0d: drain of %0d columns, expected %0d", drain_block, drain_cols, soft_ncols[k]);
+              errors++;
+            end
+            if (span > longint'(soft_ncols[k] + int'(T_DRAIN_FIXED))) begin
+              $error("block %0d: drain of %0d columns took %0d cycles, over the bound %0d", drain_block,
+                     soft_ncols[k], span, soft_ncols[k] + int'(T_DRAIN_FIXED));
+              errors++;
+            end
+            for (int z = 0; z < 3; z++) begin
+              if (int'(ctx_mem[drain_block].zc) == drain_zc[z] && soft_ncols[k] > drain_n[z]) begin
+                drain_n[z] = soft_ncols[k];
+                drain_span[z] = span;
+              end
+            end
+          end
+          $display("block %0d: drained %0d columns in %0d cycles from the grant", drain_block, drain_cols,
+                   span);
+          soft_granted = 1'b0;
+          if (soft_q.size() > 0) void'(soft_q.pop_front());
+          drains++;
+        end
+      end
+    end
+
     // A side loads for a while after a kernel-final block is offered on it
     for (int s = 0; s < 2; s++) begin
       if (!side_complete[s] && cycle >= complete_at[s]) side_complete[s] <= 1'b1;
@@ -455,6 +622,18 @@ module ym_dec_tb #(
         b = int'(u_dut.blk_ctx[u_dut.iss_tag].cb_idx);
         start_cycle[b].push_back(cycle);
         start_time[b].push_back(time_now);
+        // Gap from the last circulant of the previous iteration of the block
+        if (start_cycle[b].size() > 1) begin
+          longint gap;
+          gap = cycle - last_fire[b];
+          if (ctx_mem[b].soft_en && ctx_mem[b].early_term) begin
+            if (gap > wait_max) wait_max = gap;
+            wait_sum += gap;
+            waits++;
+          end else if (gap > plain_gap_max) begin
+            plain_gap_max = gap;
+          end
+        end
         if (decision_open && decision_block == b) begin
           if (cycle - decision_cycle > max_start_gap) max_start_gap = cycle - decision_cycle;
           decision_open = 1'b0;
@@ -462,7 +641,7 @@ module ym_dec_tb #(
       end
       if (u_dut.u_sched.gen_layer_end && u_dut.u_sched.gen_last_r) begin
         int b;
-        b = int'(u_dut.u_sched.ctx_r[u_dut.u_sched.gen_tag_r].cb_idx);
+        b = int'(u_dut.u_sched.blk_ctx[u_dut.u_sched.gen_tag_r].cb_idx);
         decision_open = !u_dut.u_sched.gen_blk_end;
         decision_cycle = cycle;
         decision_block = b;
@@ -475,6 +654,18 @@ module ym_dec_tb #(
       end
     end
     time_now <= time_now + 1'b1;
+    if (!in_reset && u_dut.iss_fire) begin
+      int b;
+      b = int'(u_dut.blk_ctx[u_dut.iss_tag].cb_idx);
+      last_fire[b] = cycle;
+      // First circulant of the block after a drain, against the grant and the drained columns
+      if (next_issue_open && b != drain_block && drain_block >= soft_base) begin
+        if (cycle - grant_cycle - longint'(soft_ncols[drain_block-soft_base]) < next_issue_min)
+          next_issue_min = cycle - grant_cycle - longint'(soft_ncols[drain_block-soft_base]);
+        next_issue_open = 1'b0;
+      end
+    end
+    if (in_reset) next_issue_open = 1'b0;
 
     if (issue) issued++;
     if (issue && u_dut.iss_fire1) paired++;
@@ -484,7 +675,7 @@ module ym_dec_tb #(
 
   // Sequence helpers
   task automatic send(input int b);
-    if (b >= num_blocks + int'(MAX_BUDGET)) $fatal(1, "block %0d is not in the vectors", b);
+    if (b >= soft_base + num_soft) $fatal(1, "block %0d is not in the vectors", b);
     start_cycle[b].delete();
     start_time[b].delete();
     stopped[b] = 1'b0;
@@ -515,14 +706,16 @@ module ym_dec_tb #(
       else if (active[p-1]) sum += int'(ITER_STALL_NEAR[schedule][ctx.bg2][row]);
       else sum += int'(ITER_STALL_FAR[schedule][ctx.bg2][row]);
     end
+    // A soft_en block with early termination waits for each verdict
+    if (ctx.soft_en && ctx.early_term) sum += int'(T_SOFT_WAIT);
     return sum;
   endfunction
 
   // Deadline slack of a decision taken with TIME t
   function automatic int slack(input int b, input logic [TIME_W-1:0] t);
     logic [TIME_W-1:0] value;
-    value = ctx_mem[b].deadline -
-        (t + TIME_W'(t_iter(ctx_mem[b], active_mem[b])) + TIME_W'(T_TAIL) + TIME_W'(reserve));
+    value = ctx_mem[b].deadline - (t + TIME_W'(t_iter(ctx_mem[b], active_mem[b])) +
+                                   TIME_W'(ctx_mem[b].soft_en ? T_TAIL_SOFT : T_TAIL) + TIME_W'(reserve));
     return $signed(value);
   endfunction
 
@@ -531,7 +724,7 @@ module ym_dec_tb #(
   endfunction
 
   // Compare the longest full iteration of a block with its bound T_iter
-  task automatic check_bound(input int b, input string name);
+  task automatic check_bound(input int b, input string name, input bit ratio = 1'b1);
     int bound;
     longint longest;
     bound = t_iter(ctx_mem[b], active_mem[b]);
@@ -542,7 +735,11 @@ module ym_dec_tb #(
     end
     $display("PERF %s: T_iter %0d cycles, longest full iteration %0d cycles, ratio %0.3f (limit %0.2f)",
              name, bound, longest, real'(bound) / real'(longest), BOUND_RATIO);
-    if (longest == 0 || longint'(bound) < longest || real'(bound) > BOUND_RATIO * real'(longest)) begin
+    if (ctx_mem[b].soft_en && ctx_mem[b].early_term) begin
+      $display("PERF %s: longest full iteration %0d cycles over the plain T_iter (T_SOFT_WAIT %0d)", name,
+               longest - longint'(bound - int'(T_SOFT_WAIT)), T_SOFT_WAIT);
+    end
+    if (longest == 0 || longint'(bound) < longest || (ratio && real'(bound) > BOUND_RATIO * real'(longest))) begin
       $error("%s: T_iter %0d outside 1.0 to %0.2f times the measured %0d cycles", name, bound, BOUND_RATIO,
              longest);
       errors++;
@@ -590,7 +787,7 @@ module ym_dec_tb #(
     pre = pre_run(b);
     started = start_cycle[b].size();
     // The block is the last one the scheduler took, so its bound is under the current tag
-    bound = int'(u_dut.u_sched.t_iter_r[u_dut.u_sched.gen_tag_r]);
+    bound = int'(u_dut.u_sched.u_budget.t_iter_r[u_dut.u_sched.gen_tag_r]);
     if (bound != t_iter(ctx_mem[b], active_mem[b])) begin
       $error("%s: T_iter %0d, expected %0d", name, bound, t_iter(ctx_mem[b], active_mem[b]));
       errors++;
@@ -613,10 +810,22 @@ module ym_dec_tb #(
     $display("%s: %0d iterations, %0s", name, started, stopped[b] ? "stopped by the budget" : "not stopped");
   endtask
 
+  // Offer soft block k, with the iteration budget when its vectors ask for it
+  task automatic send_soft(input int k);
+    int b;
+    b = soft_base + k;
+    ctx_mem[b].budget_en = (soft_deadline[k] != 0);
+    ctx_mem[b].min_iter = MAX_ITER_W'(soft_min_iter[k]);
+    ctx_mem[b].slot = SLOT_IDX_W'(k);
+    ctx_mem[b].deadline = time_now + ((soft_deadline[k] == 1) ? TIME_W'(32'h4000_0000) : -TIME_W'(1000));
+    soft_sent++;
+    send(b);
+  endtask
+
   task automatic wait_idle(input longint limit);
     longint start;
     start = cycle;
-    while (send_q.size() > 0 || drv_busy || expect_q.size() > 0 || busy) begin
+    while (send_q.size() > 0 || drv_busy || expect_q.size() > 0 || soft_q.size() > 0 || busy) begin
       @(posedge clk);
       if (cycle - start > limit) begin
         $fatal(1, "watchdog: %0d blocks outstanding after %0d cycles", expect_q.size(), limit);
@@ -668,6 +877,14 @@ module ym_dec_tb #(
     end
     load_budget(path);
     if (num_budget < 4) $fatal(1, "the budget phase needs 4 budget blocks");
+    if (!$value$plusargs("soft=%s", path)) begin
+      if (!$value$plusargs("vec_dir=%s", path)) path = "build/unit/ym_dec";
+      path = {path, "/soft.txt"};
+    end
+    soft_base = num_blocks + int'(MAX_BUDGET);
+    load_soft(path);
+    if (num_soft < 14) $fatal(1, "the soft-output phase needs the 14 soft_en blocks");
+    if (!$value$plusargs("soft_delay=%d", soft_delay)) soft_delay = 30;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
 
@@ -707,6 +924,47 @@ module ym_dec_tb #(
         $error("%0d of %0d blocks decoded in random order", results - base_results, num_blocks);
         errors++;
       end
+    end
+
+    // soft_en blocks one after another, then mixed with plain blocks in a random order
+    $display("phase: soft-output drain");
+    begin
+      int order[$];
+      int base_drains;
+      base_results = results;
+      base_drains = drains;
+      for (int k = 0; k < num_soft; k++) if (soft_deadline[k] == 0) send_soft(k);
+      wait_idle(limit);
+      check_bound(soft_base + 1, "bound, soft_en every BG1 row with early termination", 1'b0);
+      check_bound(soft_base + 3, "bound, soft_en BG2 with early termination", 1'b0);
+      check_bound(soft_base + 10, "bound, soft_en core rows alone with early termination", 1'b0);
+      for (int b = 0; b < num_blocks; b += 2) order.push_back(b);
+      for (int k = 0; k < num_soft; k++) if (soft_deadline[k] == 0) order.push_back(soft_base + k);
+      order.shuffle();
+      foreach (order[i]) begin
+        if (order[i] >= soft_base) send_soft(order[i] - soft_base);
+        else send(order[i]);
+      end
+      wait_idle(limit);
+      if (results - base_results != 22 + (num_blocks + 1) / 2 || drains - base_drains != 22) begin
+        $error("soft phase: %0d results and %0d drains", results - base_results, drains - base_drains);
+        errors++;
+      end
+    end
+
+    // Soft reset in the middle of a drain, with a plain block waiting behind it
+    $display("phase: soft reset in mid-drain");
+    base_results = results;
+    send_soft(1);
+    send(3);
+    while (!(soft_col_valid && drain_cols == 20)) @(posedge clk);
+    soft_reset();
+    send_soft(5);
+    send(0);
+    wait_idle(limit);
+    if (results - base_results < 2) begin
+      $error("blocks after the soft reset in mid-drain were lost");
+      errors++;
     end
 
     // Soft reset while a block issues and the one before it waits for hand-off
@@ -826,12 +1084,19 @@ module ym_dec_tb #(
       wait_idle(limit);
       check_budget(b, "budget between, BG2");
       reserve = '0;
+      // soft_en blocks under the budget, with the soft T_iter and tail
+      for (int k = 0; k < num_soft; k++) begin
+        if (soft_deadline[k] == 0) continue;
+        send_soft(k);
+        wait_idle(limit);
+        check_budget(soft_base + k, $sformatf("budget soft_en block %0d", k));
+      end
     end
     $display("PERF budget: %0d stops, tail from a stop to the last column %0d cycles (T_TAIL %0d)",
              budget_stops, max_tail, T_TAIL);
     $display("PERF budget: decision to the first issue of the next iteration at most %0d cycles",
              max_start_gap);
-    if (budget_stops < 5 || max_tail + 2 > longint'(T_TAIL)) begin
+    if (budget_stops < 6 || max_tail + 2 > longint'(T_TAIL)) begin
       $error("budget: %0d stops, tail %0d cycles", budget_stops, max_tail);
       errors++;
     end
@@ -842,6 +1107,28 @@ module ym_dec_tb #(
       $error("decoder still busy after the last block");
       errors++;
     end
+    for (int z = 0; z < 3; z++) begin
+      $display(
+          "PERF soft drain at Zc %0d: %0d columns, %0d cycles from the grant to the last column (bound %0d)",
+          drain_zc[z], drain_n[z], drain_span[z], drain_n[z] + int'(T_DRAIN_FIXED));
+      if (drain_span[z] < 0) begin
+        $error("no drain measured at Zc %0d", drain_zc[z]);
+        errors++;
+      end
+    end
+    $display("PERF soft verdict wait: %0d waits, at most %0d and on average %0.1f cycles", waits, wait_max,
+             (waits > 0) ? real'(wait_sum) / real'(waits) : 0.0);
+    $display(
+        "PERF soft verdict wait: from an iteration's last circulant to the next one's first, plain blocks at most %0d",
+        plain_gap_max);
+    $display(
+        "PERF soft drain: the next block issued at the earliest %0d cycles after the grant plus the drained columns",
+        next_issue_min);
+    if (waits == 0) begin
+      $error("no verdict wait measured");
+      errors++;
+    end
+    $display("%0d soft_en blocks sent, %0d drains checked", soft_sent, drains);
     $display("%0d results checked, %0d iterations reported", results, iterations);
     $display("%0d blocks taken while their side loaded, %0d sides released before the load ended",
              held_blocks, early_releases);

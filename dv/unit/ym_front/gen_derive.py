@@ -60,6 +60,8 @@ def derive(d, z_max, compand_ok):
         return None
     if d["budget_en"] and not 1 <= d["min_iter"] <= d["max_iter"]:
         return None
+    if d["soft_en"] and d["soft_addr"] % 64:
+        return None
     bg2 = bool(d["bg2"])
     b = tbs + (24 if tbs > 3824 else 16)
     kcb = 3840 if bg2 else 8448
@@ -129,6 +131,7 @@ def make_descriptor(rng, compand_ok, z_max=384):
     budget_en = rng.randint(0, 1)
     # Without the budget min_iter is ignored, so any value stays legal
     min_iter = rng.randint(1, max_iter) if budget_en else rng.randint(0, 63)
+    soft_en = int(rng.random() < 0.4)
     return {
         "tag": rng.randint(0, 0xFFFF), "bg2": int(bg2), "ndi": rng.randint(0, 1),
         "harq_flush": rng.randint(0, 1), "harq_en": rng.randint(0, 1),
@@ -145,6 +148,9 @@ def make_descriptor(rng, compand_ok, z_max=384):
         "cookie": rng.randint(0, (1 << 64) - 1),
         "budget_en": budget_en, "slot": rng.randint(0, 15), "min_iter": min_iter,
         "deadline": rng.randint(0, 0xFFFFFFFF), "slot_blocks_after": rng.randint(0, 4095),
+        # Without soft_en the address is ignored, so it may be unaligned
+        "soft_en": soft_en, "soft_mode": rng.randint(0, 1),
+        "soft_addr": rng.randint(0, (1 << 58) - 1) * 64 if soft_en else rng.randint(0, (1 << 64) - 1),
         "reserved": rng.getrandbits(16 * 8),
     }
 
@@ -200,8 +206,9 @@ def sweep_descriptors(rng, compand_ok):
     return sweep
 
 
-def make_illegal(rng, d, z_max):
-    kind = rng.randint(0, 17)
+def make_illegal(rng, d, z_max, kind=None):
+    if kind is None:
+        kind = rng.randint(0, 18)
     if kind == 0:
         d["qm"] = rng.choice([0, 3, 5, 7, 9, 10, 15])
     elif kind == 1:
@@ -253,6 +260,9 @@ def make_illegal(rng, d, z_max):
             d["min_iter"] = rng.randint(d["max_iter"] + 1, 63)
         else:
             d["min_iter"] = 0
+    elif kind == 18:
+        d["soft_en"] = 1
+        d["soft_addr"] |= rng.choice([1, 32, rng.randint(1, 63)])
     else:
         d["tbs"] = 8 * rng.randint(3000, 200000) if z_max < 384 else 0
     d["tbs"] &= (1 << 24) - 1
@@ -276,13 +286,15 @@ def pack_descriptor(d):
     data[24:32] = d["out_addr"].to_bytes(8, "little")
     data[32:40] = d["harq_addr"].to_bytes(8, "little")
     data[40:48] = d["cookie"].to_bytes(8, "little")
-    # Reserved bits of bytes 48 to 63 carry noise, which the block must ignore
-    data[48:64] = d["reserved"].to_bytes(16, "little")
+    # Reserved bits of bytes 48 to 55 carry noise, which the block must ignore
+    data[48:56] = d["reserved"].to_bytes(16, "little")[:8]
     data[20:24] = d["deadline"].to_bytes(4, "little")
     data[48] = (data[48] & 0x0E) | d["budget_en"] | d["slot"] << 4
     data[49] = (data[49] & 0xC0) | d["min_iter"]
     data[50] = d["slot_blocks_after"] & 0xFF
     data[51] = (data[51] & 0xF0) | d["slot_blocks_after"] >> 8
+    data[52] = (data[52] & 0xFC) | d["soft_en"] | d["soft_mode"] << 1
+    data[56:64] = d["soft_addr"].to_bytes(8, "little")
     return int.from_bytes(data, "little")
 
 
@@ -318,6 +330,8 @@ def main():
     legal = 0
     budgeted = 0
     budget_illegal = 0
+    soft_legal = 0
+    soft_illegal = 0
     with open(os.path.join(args.out, "desc.hex"), "w") as desc_file, \
          open(os.path.join(args.out, "expect.hex"), "w") as expect_file:
         for index in range(args.count):
@@ -325,12 +339,17 @@ def main():
                 d, zc = sweep[index]
             else:
                 d = make_descriptor(rng, bool(args.compand), args.zmax)
-                if rng.random() < 0.3:
+                # Every 40th descriptor has soft_en with an unaligned soft_addr
+                if index % 40 == 7:
+                    d = make_illegal(rng, d, args.zmax, kind=18)
+                elif rng.random() < 0.3:
                     d = make_illegal(rng, d, args.zmax)
             r = derive(d, args.zmax, bool(args.compand))
             budget_bad = d["budget_en"] and not 1 <= d["min_iter"] <= d["max_iter"]
             budget_illegal += int(budget_bad)
             budgeted += int(r is not None and d["budget_en"] == 1)
+            soft_legal += int(r is not None and d["soft_en"] == 1)
+            soft_illegal += int(d["soft_en"] == 1 and d["soft_addr"] % 64 != 0)
             if index < len(sweep):
                 assert (r is None) == (zc > args.zmax), (d, zc)
                 assert r is None or r["zc"] == zc, (r, zc)
@@ -343,6 +362,7 @@ def main():
                 print(f"gen_derive: {index + 1} descriptors")
     print(f"gen_derive: {args.count} descriptors, {legal} legal, {args.count - legal} illegal")
     print(f"gen_derive: {budgeted} legal with the budget, {budget_illegal} with an illegal min_iter")
+    print(f"gen_derive: {soft_legal} legal with soft_en, {soft_illegal} with an unaligned soft_addr")
     print(f"gen_derive: lifting sizes covered, {len(covered[0])} for BG1, {len(covered[1])} for BG2")
     return 0
 

@@ -53,14 +53,16 @@ module ym_front_tb;
   logic [1:0] c_bresp;
 
   logic tb_ing_valid, tb_ing_ready, tb_harq_valid, tb_harq_ready, tb_out_valid, tb_out_ready;
-  ym_tb_ctx_t tb_ing, tb_harq, tb_out;
+  logic tb_soft_valid, tb_soft_ready;
+  ym_tb_ctx_t tb_ing, tb_harq, tb_out, tb_soft;
   logic cb_valid, cb_ready;
   ym_cb_ctx_t cb;
   logic ing_done_valid, ing_done_ready, harq_done_valid, harq_done_ready;
   logic out_done_valid, out_done_ready, status_valid, status_ready;
-  ym_tb_done_t ing_done, harq_done, out_done;
+  logic soft_done_valid, soft_done_ready;
+  ym_tb_done_t ing_done, harq_done, out_done, soft_done;
   ym_cb_status_t status;
-  logic tag_drop, perf_block;
+  logic tag_drop, perf_block, perf_soft_block;
   logic [DEC_CORES-1:0] perf_core_block;
   logic [DEC_CORES-1:0] perf_iter;
   logic srst_quiesce, srst_clear, axi_idle, irq;
@@ -131,6 +133,9 @@ module ym_front_tb;
     .o_tb_out_valid(tb_out_valid),
     .i_tb_out_ready(tb_out_ready),
     .o_tb_out(tb_out),
+    .o_tb_soft_valid(tb_soft_valid),
+    .i_tb_soft_ready(tb_soft_ready),
+    .o_tb_soft(tb_soft),
     .o_cb_rrec_valid(cb_valid),
     .i_cb_rrec_ready(cb_ready),
     .o_cb_rrec(cb),
@@ -143,6 +148,9 @@ module ym_front_tb;
     .i_out_done_valid(out_done_valid),
     .o_out_done_ready(out_done_ready),
     .i_out_done(out_done),
+    .i_soft_done_valid(soft_done_valid),
+    .o_soft_done_ready(soft_done_ready),
+    .i_soft_done(soft_done),
     .i_cb_status_valid(status_valid),
     .o_cb_status_ready(status_ready),
     .i_cb_status(status),
@@ -150,6 +158,7 @@ module ym_front_tb;
     .i_perf_block(perf_block),
     .i_perf_core_block(perf_core_block),
     .i_perf_iter(perf_iter),
+    .i_perf_soft_block(perf_soft_block),
     .o_time_load(time_load),
     .o_time_value(time_value),
     .i_time(time_count),
@@ -182,6 +191,7 @@ module ym_front_tb;
   logic len_err_vec [NUM_DESC];
   logic harq_err_vec [NUM_DESC];
   logic out_err_vec [NUM_DESC];
+  logic soft_err_vec [NUM_DESC];
   logic tb_crc_vec [NUM_DESC];
   logic [7:0] cb_status_vec [NUM_DESC][MAX_CB];
   logic stop_vec [NUM_DESC][MAX_CB];
@@ -224,6 +234,9 @@ module ym_front_tb;
     j.slot = d[391:388];
     j.min_iter = d[397:392];
     j.slot_blocks_after = d[411:400];
+    j.soft_en = d[416];
+    j.soft_mode = d[417];
+    j.soft_addr = d[511:448];
     return j;
   endfunction
 
@@ -394,13 +407,19 @@ module ym_front_tb;
     longint due;
   } report_t;
 
-  int ing_k = 0, harq_k = 0, out_k = 0;
+  int ing_k = 0, harq_k = 0, out_k = 0, soft_k = 0;
   int cb_k = 0, cb_r = 0;
   int derived_total = 0;
   longint derive_cycles = 0;
 
   always @(posedge clk) if (u_dut.derive_busy) derive_cycles++;
-  report_t ing_q[$], harq_q[$], out_q[$], status_q[$];
+  report_t ing_q[$], harq_q[$], out_q[$], status_q[$], soft_q[$];
+
+  // Soft-output reports wait while soft_hold is set
+  bit soft_hold = 1'b0;
+  bit soft_delivered[NUM_DESC];
+  int soft_done_v = 0;
+  int era_issue = 0;
 
   function automatic int next_legal(input int k);
     int n;
@@ -409,12 +428,29 @@ module ym_front_tb;
     return n;
   endfunction
 
+  // A legal job with soft_en
+  function automatic bit soft_job(input int v);
+    return !expect_vec[v].desc_err && desc_vec[v][416];
+  endfunction
+
+  function automatic int next_soft(input int k);
+    int n;
+    n = k;
+    while (n < era_vec.size() && !soft_job(era_vec[n])) n++;
+    return n;
+  endfunction
+
   function automatic ym_tb_done_t make_done(input int k, input int which);
     ym_tb_done_t d;
     int v;
     v = era_vec[k];
     d.tag = desc_vec[v][15:0];
-    d.err = (which == 0) ? len_err_vec[v] : (which == 1) ? harq_err_vec[v] : out_err_vec[v];
+    case (which)
+      0: d.err = len_err_vec[v];
+      1: d.err = harq_err_vec[v];
+      2: d.err = out_err_vec[v];
+      default: d.err = soft_err_vec[v];
+    endcase
     d.tb_crc_ok = (which == 2) ? tb_crc_vec[v] : 1'b0;
     return d;
   endfunction
@@ -424,18 +460,24 @@ module ym_front_tb;
       tb_ing_ready <= 1'b0;
       tb_harq_ready <= 1'b0;
       tb_out_ready <= 1'b0;
+      tb_soft_ready <= 1'b0;
       cb_ready <= 1'b0;
       ing_done_valid <= 1'b0;
       harq_done_valid <= 1'b0;
       out_done_valid <= 1'b0;
+      soft_done_valid <= 1'b0;
       status_valid <= 1'b0;
       ing_q.delete();
       harq_q.delete();
       out_q.delete();
+      soft_q.delete();
       status_q.delete();
       ing_k = 0;
       harq_k = 0;
       out_k = 0;
+      soft_k = 0;
+      era_issue = 0;
+      foreach (soft_delivered[v]) soft_delivered[v] = 1'b0;
       cb_k = 0;
       cb_r = 0;
     end else begin
@@ -454,6 +496,12 @@ module ym_front_tb;
         check_tb("tb_out", tb_out, out_k);
         out_q.push_back('{out_k, 0, cycle + $urandom_range(800)});
         out_k++;
+      end
+      if (tb_soft_valid && tb_soft_ready) begin
+        soft_k = next_soft(soft_k);
+        check_tb("tb_soft", tb_soft, soft_k);
+        if (soft_k < era_vec.size()) soft_q.push_back('{soft_k, 0, cycle + $urandom_range(1000)});
+        soft_k++;
       end
       if (cb_valid && cb_ready) begin
         int v;
@@ -474,7 +522,8 @@ module ym_front_tb;
               || cb.harq_en != desc_vec[v][19] || cb.compand != desc_vec[v][20]
               || cb.budget_en != desc_vec[v][384] || cb.slot != desc_vec[v][391:388]
               || cb.min_iter != desc_vec[v][397:392] || cb.deadline != desc_vec[v][191:160]
-              || cb.blocks_after != BLK_AFTER_W'(e.num_cb - 1 - cb_r + desc_vec[v][411:400])) begin
+              || cb.blocks_after != BLK_AFTER_W'(e.num_cb - 1 - cb_r + desc_vec[v][411:400])
+              || cb.soft_en != desc_vec[v][416] || cb.soft_mode != desc_vec[v][417]) begin
             fail($sformatf("cb_rrec: vector %0d block %0d", v, cb_r));
           end
           status_q.push_back('{cb_k, cb_r, cycle + $urandom_range(300)});
@@ -489,6 +538,7 @@ module ym_front_tb;
       tb_ing_ready <= ($urandom_range(99) >= bp_unit);
       tb_harq_ready <= ($urandom_range(99) >= bp_unit);
       tb_out_ready <= ($urandom_range(99) >= bp_unit);
+      tb_soft_ready <= ($urandom_range(99) >= bp_unit);
       cb_ready <= ($urandom_range(99) >= bp_unit);
 
       // Reports in order, each after its due cycle
@@ -510,6 +560,17 @@ module ym_front_tb;
         out_done <= make_done(out_q[0].k, 2);
         void'(out_q.pop_front());
       end
+      if (soft_done_valid && soft_done_ready) begin
+        soft_done_valid <= 1'b0;
+        soft_delivered[soft_done_v] = 1'b1;
+      end
+      if ((!soft_done_valid || soft_done_ready) && soft_q.size() != 0 && soft_q[0].due <= cycle
+          && !soft_hold) begin
+        soft_done_valid <= 1'b1;
+        soft_done <= make_done(soft_q[0].k, 3);
+        soft_done_v = era_vec[soft_q[0].k];
+        void'(soft_q.pop_front());
+      end
       if (status_valid && status_ready) status_valid <= 1'b0;
       if ((!status_valid || status_ready) && status_q.size() != 0 && status_q[0].due <= cycle) begin
         int v;
@@ -523,6 +584,18 @@ module ym_front_tb;
         status.end_time <= end_vec[v][status_q[0].r];
         void'(status_q.pop_front());
       end
+    end
+  end
+
+  // A soft_en job's entry is issued only after its soft-output report
+  always @(posedge clk) begin
+    if (rst_n && !srst_clear && u_dut.u_cmpl.issue) begin
+      if (era_issue >= era_vec.size()) begin
+        fail("completion issued beyond the submitted jobs");
+      end else if (soft_job(era_vec[era_issue]) && !soft_delivered[era_vec[era_issue]]) begin
+        fail($sformatf("completion of vector %0d issued before its soft-output report", era_vec[era_issue]));
+      end
+      era_issue = era_issue + 1;
     end
   end
 
@@ -548,22 +621,27 @@ module ym_front_tb;
   end
 
   // Event pulses counted by the testbench
-  int tag_drop_count = 0, block_count = 0, iter_count = 0;
+  int tag_drop_count = 0, block_count = 0, iter_count = 0, soft_block_count = 0;
   int core_block_count[2] = '{0, 0};
   int both_iter_cycles = 0;
   bit pulses_on = 1'b0;
   bit tag_drop_on_write = 1'b0;
   bit tag_drop_force = 1'b0;
   logic tag_drop_r;
+  logic perf_soft_r;
+  bit soft_pulse_force = 1'b0;
+  bit soft_pulse_on_write = 1'b0;
   always @(posedge clk) begin
     if (!rst_n) begin
       tag_drop_r <= 1'b0;
       perf_block <= 1'b0;
+      perf_soft_r <= 1'b0;
       perf_core_block <= '0;
       perf_iter <= '0;
     end else begin
       if (tag_drop) tag_drop_count++;
       if (perf_block) block_count++;
+      if (perf_soft_block) soft_block_count++;
       iter_count += $countones(perf_iter);
       if (&perf_iter && DEC_CORES > 1) both_iter_cycles++;
       for (int c = 0; c < int'(DEC_CORES); c++) begin
@@ -573,9 +651,11 @@ module ym_front_tb;
       end
       tag_drop_r <= pulses_on && ($urandom_range(999) < 3);
       perf_block <= pulses_on && ($urandom_range(99) < 5);
+      perf_soft_r <= pulses_on && ($urandom_range(99) < 4);
     end
   end
   assign tag_drop = tag_drop_r || tag_drop_force || (tag_drop_on_write && u_dut.u_regs.do_write);
+  assign perf_soft_block = perf_soft_r || soft_pulse_force || (soft_pulse_on_write && u_dut.u_regs.do_write);
 
   // Count statuses with the budget-stop bit
   int stop_count = 0;
@@ -656,7 +736,8 @@ module ym_front_tb;
     rst_n <= 1'b0;
     repeat (5) @(posedge clk);
     if (s_awready || s_wready || s_arready || s_bvalid || s_rvalid || arvalid || c_awvalid
-        || c_wvalid || tb_ing_valid || cb_valid || status_ready || rready)
+        || c_wvalid || tb_ing_valid || tb_soft_valid || cb_valid || status_ready || soft_done_ready
+        || rready)
       fail("ready or valid high in reset");
     rst_n <= 1'b1;
     s_arvalid <= 1'b1;
@@ -801,13 +882,33 @@ module ym_front_tb;
     data = 0;
   endtask
 
+  // Count soft-output blocks, clear by a write, and count an event in the clearing cycle
+  task automatic soft_register_test();
+    $display("ym_front_tb: soft-output block counter");
+    soft_pulse_force = 1'b1;
+    repeat (3) @(posedge clk);
+    soft_pulse_force = 1'b0;
+    @(posedge clk);
+    expect_reg(REG_PERF_SOFT_BLOCKS, 32'h3, "PERF_SOFT_BLOCKS events");
+    axil_write(REG_PERF_SOFT_BLOCKS, 32'hFFFF_FFFF, 4'h0);
+    expect_reg(REG_PERF_SOFT_BLOCKS, 32'h0, "PERF_SOFT_BLOCKS cleared by a write without strobes");
+    soft_pulse_on_write = 1'b1;
+    axil_write(REG_PERF_SOFT_BLOCKS, 32'h0);
+    soft_pulse_on_write = 1'b0;
+    expect_reg(REG_PERF_SOFT_BLOCKS, 32'h1, "PERF_SOFT_BLOCKS event in the clearing cycle");
+    axil_write(REG_PERF_SOFT_BLOCKS, 32'h0);
+    expect_reg(REG_PERF_SOFT_BLOCKS, 32'h0, "PERF_SOFT_BLOCKS cleared");
+    soft_block_count = 0;
+  endtask
+
   // Register map, access types and interrupt rules
   task automatic register_test();
     logic [31:0] data;
     bit aw_done;
     bit w_done;
-    logic [AXIL_ADDR_W-1:0] zero_regs [27];
+    logic [AXIL_ADDR_W-1:0] zero_regs [28];
     zero_regs = '{
+        REG_PERF_SOFT_BLOCKS,
         REG_BUDGET_RESERVE,
         REG_PERF_BUDGET_STOPS,
         REG_ERR_DEADLINE,
@@ -838,7 +939,7 @@ module ym_front_tb;
     };
     $display("ym_front_tb: register test");
     expect_reg(REG_ID, ID_VALUE, "reset");
-    expect_reg(REG_VERSION, 32'h0001_0002, "reset");
+    expect_reg(REG_VERSION, 32'h0001_0003, "reset");
     expect_reg(REG_BUILD, 32'(Z_MAX) | (32'(HARQ_COMPAND) << 17) | (32'd1 << 16) | (32'(DEC_CORES) << 20),
                "reset");
     expect_reg(REG_CONTROL, 0, "reset");
@@ -912,6 +1013,7 @@ module ym_front_tb;
     tag_drop_count = 0;
 
     budget_register_test();
+    soft_register_test();
 
     // Soft reset while idle: writes held off, reads served, bit clears itself.
     // Keep the other units busy long enough for the reads below.
@@ -980,6 +1082,7 @@ module ym_front_tb;
         w[16 + CST_TB_CRC_OK] = tb_crc_vec[v];
         w[16 + CST_ALL_CB_OK] = all_ok;
         w[16 + CST_DEADLINE_MISS] = miss;
+        w[16 + CST_SOFT_ERR] = desc_vec[v][416] && soft_err_vec[v];
         w[31:24] = e.num_cb;
         w[47:32] = 16'(sum);
         w[8*CMPL_END_TIME_BYTE+:TIME_W] = end_vec[v][e.num_cb-1];
@@ -1003,6 +1106,15 @@ module ym_front_tb;
   int exp_desc_err = 0, exp_len_err = 0, exp_harq_err = 0, exp_out_err = 0;
   int exp_deadline = 0;
   int widest_checked = 0;
+  int soft_checked = 0;
+  int soft_err_checked = 0;
+  int soft_unaligned_checked = 0;
+
+  // Output and soft-output write errors of one entry count once in ERR_WRITE
+  function automatic int write_errors(input int v);
+    if (expect_vec[v].desc_err) return 0;
+    return int'(out_err_vec[v] || (desc_vec[v][416] && soft_err_vec[v]));
+  endfunction
 
   task automatic consume_completions();
     logic [31:0] prod;
@@ -1030,15 +1142,21 @@ module ym_front_tb;
                ));
         end
       end
-      if (expect_vec[v].desc_err) exp_desc_err++;
-      else begin
+      if (expect_vec[v].desc_err) begin
+        exp_desc_err++;
+        if (desc_vec[v][416] && desc_vec[v][453:448] != 0) soft_unaligned_checked++;
+      end else begin
         logic [511:0] first;
         first = expect_beat(v, 0);
         exp_deadline += first[16+CST_DEADLINE_MISS];
         if (expect_vec[v].num_cb == MAX_CB) widest_checked++;
         exp_len_err += len_err_vec[v];
         exp_harq_err += harq_err_vec[v];
-        exp_out_err += out_err_vec[v];
+        exp_out_err += write_errors(v);
+        if (soft_job(v)) begin
+          soft_checked++;
+          soft_err_checked += soft_err_vec[v];
+        end
       end
       era_cmpl++;
       sw_consumed++;
@@ -1128,9 +1246,7 @@ module ym_front_tb;
     if (data[IRQ_CMPL_WRITE_ERR] !== 1'b1) fail("IRQ_STATUS.CMPL_WRITE_ERR not set");
     if (!irq) fail("interrupt not raised for a completion write error");
     out_errors = 0;
-    for (int k = 0; k < 6; k++) begin
-      if (!expect_vec[first+k].desc_err) out_errors += out_err_vec[first+k];
-    end
+    for (int k = 0; k < 6; k++) out_errors += write_errors(first + k);
     expect_reg(REG_ERR_WRITE, 32'(1 + out_errors), "ERR_WRITE counts the completion write error");
 
     // The status bit is read-only and sticky, the interrupt cause is W1C
@@ -1150,6 +1266,48 @@ module ym_front_tb;
     expect_reg(REG_STATUS, 32'h0, "soft reset clears STATUS.CMPL_WRITE_ERR");
     axil_write(REG_IRQ_ENABLE, 32'h0);
     axil_write(REG_IRQ_STATUS, 32'hF);
+  endtask
+
+  // Hold the soft-output reports: no entry of a soft_en job is written until its report arrives
+  task automatic soft_done_wait();
+    int picks[$];
+    logic [31:0] data;
+    int errs;
+    $display("ym_front_tb: completion waits for the soft-output report");
+    soft_reset();
+    axil_write(REG_ERR_WRITE, 32'h0);
+    for (int v = NUM_DESC - 1; v >= 0 && picks.size() < 4; v--) begin
+      if (soft_job(v)) picks.push_front(v);
+    end
+    if (picks.size() < 4) begin
+      fail("fewer than four legal soft_en vectors");
+      return;
+    end
+
+    // Two soft write errors, one of them with an output error as well
+    foreach (picks[i]) begin
+      soft_err_vec[picks[i]] = (i == 1 || i == 2);
+      out_err_vec[picks[i]] = (i == 2 || i == 3);
+    end
+
+    soft_hold = 1'b1;
+    foreach (picks[i]) begin
+      host_mem[DESC_BASE+64*sw_prod] = desc_vec[picks[i]];
+      era_vec.push_back(picks[i]);
+      sw_prod = (sw_prod + 1) % DESC_RING;
+    end
+    axil_write(REG_DESC_PROD, sw_prod);
+    repeat (4000) @(posedge clk);
+    expect_reg(REG_CMPL_PROD, 0, "no completion while the soft-output reports are held");
+    if (next_soft(soft_k) != era_vec.size())
+      fail($sformatf("%0d soft-output records taken, expected 4", soft_k));
+    soft_hold = 1'b0;
+    drain(4);
+    errs = 0;
+    foreach (picks[i]) errs += write_errors(picks[i]);
+    expect_reg(REG_ERR_WRITE, 32'(errs), "ERR_WRITE counts an entry with out_err and soft_err once");
+    axil_read(REG_STATUS, data);
+    if (data[3]) fail("soft write error reported as a completion write error");
   endtask
 
   // Every lifting size up to Z_MAX that a graph can select was derived
@@ -1217,6 +1375,7 @@ module ym_front_tb;
       len_err_vec[v] = ($urandom_range(9) == 0);
       harq_err_vec[v] = ($urandom_range(9) == 0);
       out_err_vec[v] = ($urandom_range(9) == 0);
+      soft_err_vec[v] = ($urandom_range(9) == 0);
       tb_crc_vec[v] = ($urandom_range(3) != 0);
       for (int r = 0; r < MAX_CB; r++) begin
         cb_status_vec[v][r] = 8'($urandom);
@@ -1253,6 +1412,12 @@ module ym_front_tb;
     expect_reg(REG_PERF_CORE_BLOCKS + 12'h4, core_block_count[1], "PERF_CORE_BLOCKS 1");
     expect_reg(REG_PERF_BUDGET_STOPS, stop_count, "PERF_BUDGET_STOPS");
     expect_reg(REG_ERR_DEADLINE, exp_deadline, "ERR_DEADLINE");
+    expect_reg(REG_PERF_SOFT_BLOCKS, soft_block_count, "PERF_SOFT_BLOCKS");
+    if (next_soft(soft_k) != era_vec.size()) fail("soft-output records missing");
+    $display("ym_front_tb: %0d soft_en completions, %0d with soft_err, %0d unaligned soft_addr rejected",
+             soft_checked, soft_err_checked, soft_unaligned_checked);
+    if (soft_checked == 0 || soft_err_checked == 0 || soft_unaligned_checked == 0)
+      fail("no soft_en completion, soft_err or unaligned soft_addr checked");
     axil_read(REG_IRQ_STATUS, data);
     if (data[IRQ_DEADLINE] != (exp_deadline > 0)) fail("deadline cause after the jobs");
     axil_write(REG_IRQ_STATUS, 32'h1 << IRQ_DEADLINE);
@@ -1269,9 +1434,10 @@ module ym_front_tb;
     axil_read(REG_PERF_BUSY, data);
     if (data == 0) fail("PERF_BUSY did not count");
 
-    // Read error halts the ring until a soft reset
+    // Read error halts the ring until a soft reset, which keeps the counters
     $display("ym_front_tb: descriptor read error");
     soft_reset();
+    expect_reg(REG_PERF_SOFT_BLOCKS, soft_block_count, "soft reset keeps PERF_SOFT_BLOCKS");
     read_err_addr[DESC_BASE+64*3] = 1'b1;
     submit(0, 6);
     repeat (400) @(posedge clk);
@@ -1310,6 +1476,7 @@ module ym_front_tb;
     $display("ym_front_tb: %0d completions after the soft reset", era_cmpl);
 
     completion_write_error();
+    soft_done_wait();
     check_zc_coverage();
 
     if (errors == 0) $display("ym_front_tb: Z_MAX %0d passed", Z_MAX);

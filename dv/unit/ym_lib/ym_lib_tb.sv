@@ -1,6 +1,7 @@
 // Library module testbench
 
 module ym_lib_tb;
+  import ym_pkg::*;
 
   localparam int unsigned WIDTH = 16;
   localparam int unsigned CYCLES = 4000;
@@ -113,7 +114,7 @@ module ym_lib_tb;
   end
 
   // Check order of the data stream
-  always_ff @(posedge clk) begin
+  always @(posedge clk) begin
     if (!rst_n) begin
       next_out <= '0;
       received <= 0;
@@ -128,7 +129,7 @@ module ym_lib_tb;
   end
 
   // Random RAM traffic against a reference array
-  always_ff @(posedge clk) begin
+  always @(posedge clk) begin
     if (!rst_n) begin
       ram_we <= 1'b0;
       ram_re <= 1'b0;
@@ -162,7 +163,400 @@ module ym_lib_tb;
     end
   end
 
+  // Host write arbiter with three sources. Each source holds every beat of a burst it asks for,
+  // so its data runs without a pause from the first beat to the last.
+  localparam int unsigned SOURCES = 3;
+  localparam int unsigned SRC_PENDING = 6;
+  localparam int unsigned ARB_CYCLES = 8000;
+
+  logic srst_quiesce;
+  logic [SOURCES-1:0] src_awvalid;
+  logic [SOURCES-1:0] src_awready;
+  logic [AXI_ADDR_W-1:0] src_awaddr[SOURCES];
+  logic [AXI_LEN_W-1:0] src_awlen[SOURCES];
+  logic [SOURCES-1:0] src_wvalid;
+  logic [SOURCES-1:0] src_wready;
+  logic [AXI_DATA_W-1:0] src_wdata[SOURCES];
+  logic [AXI_STRB_W-1:0] src_wstrb[SOURCES];
+  logic [SOURCES-1:0] src_wlast;
+  logic [SOURCES-1:0] src_bvalid;
+  logic [SOURCES-1:0] src_bready;
+  logic [1:0] src_bresp[SOURCES];
+
+  logic m_awvalid;
+  logic m_awready;
+  logic [AXI_ID_W-1:0] m_awid;
+  logic [AXI_ADDR_W-1:0] m_awaddr;
+  logic [AXI_LEN_W-1:0] m_awlen;
+  logic [2:0] m_awsize;
+  logic [1:0] m_awburst;
+  logic [3:0] m_awcache;
+  logic [2:0] m_awprot;
+  logic m_wvalid;
+  logic m_wready;
+  logic [AXI_DATA_W-1:0] m_wdata;
+  logic [AXI_STRB_W-1:0] m_wstrb;
+  logic m_wlast;
+  logic m_bvalid;
+  logic m_bready;
+  logic [AXI_ID_W-1:0] m_bid;
+  logic [1:0] m_bresp;
+
+  ym_host_wr_arb u_arb (
+    .i_clk(clk),
+    .i_rst_n(rst_n),
+    .i_srst_quiesce(srst_quiesce),
+    .i_out_awvalid(src_awvalid[0]),
+    .o_out_awready(src_awready[0]),
+    .i_out_awaddr(src_awaddr[0]),
+    .i_out_awlen(src_awlen[0]),
+    .i_out_wvalid(src_wvalid[0]),
+    .o_out_wready(src_wready[0]),
+    .i_out_wdata(src_wdata[0]),
+    .i_out_wstrb(src_wstrb[0]),
+    .i_out_wlast(src_wlast[0]),
+    .o_out_bvalid(src_bvalid[0]),
+    .i_out_bready(src_bready[0]),
+    .o_out_bresp(src_bresp[0]),
+    .i_cmpl_awvalid(src_awvalid[1]),
+    .o_cmpl_awready(src_awready[1]),
+    .i_cmpl_awaddr(src_awaddr[1]),
+    .i_cmpl_awlen(src_awlen[1]),
+    .i_cmpl_wvalid(src_wvalid[1]),
+    .o_cmpl_wready(src_wready[1]),
+    .i_cmpl_wdata(src_wdata[1]),
+    .i_cmpl_wstrb(src_wstrb[1]),
+    .i_cmpl_wlast(src_wlast[1]),
+    .o_cmpl_bvalid(src_bvalid[1]),
+    .i_cmpl_bready(src_bready[1]),
+    .o_cmpl_bresp(src_bresp[1]),
+    .i_soft_awvalid(src_awvalid[2]),
+    .o_soft_awready(src_awready[2]),
+    .i_soft_awaddr(src_awaddr[2]),
+    .i_soft_awlen(src_awlen[2]),
+    .i_soft_wvalid(src_wvalid[2]),
+    .o_soft_wready(src_wready[2]),
+    .i_soft_wdata(src_wdata[2]),
+    .i_soft_wstrb(src_wstrb[2]),
+    .i_soft_wlast(src_wlast[2]),
+    .o_soft_bvalid(src_bvalid[2]),
+    .i_soft_bready(src_bready[2]),
+    .o_soft_bresp(src_bresp[2]),
+    .o_m_axi_host_awvalid(m_awvalid),
+    .i_m_axi_host_awready(m_awready),
+    .o_m_axi_host_awid(m_awid),
+    .o_m_axi_host_awaddr(m_awaddr),
+    .o_m_axi_host_awlen(m_awlen),
+    .o_m_axi_host_awsize(m_awsize),
+    .o_m_axi_host_awburst(m_awburst),
+    .o_m_axi_host_awcache(m_awcache),
+    .o_m_axi_host_awprot(m_awprot),
+    .o_m_axi_host_wvalid(m_wvalid),
+    .i_m_axi_host_wready(m_wready),
+    .o_m_axi_host_wdata(m_wdata),
+    .o_m_axi_host_wstrb(m_wstrb),
+    .o_m_axi_host_wlast(m_wlast),
+    .i_m_axi_host_bvalid(m_bvalid),
+    .o_m_axi_host_bready(m_bready),
+    .i_m_axi_host_bid(m_bid),
+    .i_m_axi_host_bresp(m_bresp)
+  );
+
+  typedef struct {
+    int source;
+    int index;
+    int len;
+    logic [AXI_ADDR_W-1:0] addr;
+  } burst_t;
+
+  // Source-side state: bursts asked for, beats sent, responses taken
+  int req_pct = 50;
+  int bp_pct = 20;
+  bit arb_run = 1'b0;
+  int src_made[SOURCES];
+  int src_granted[SOURCES];
+  int src_beats_sent[SOURCES];
+  int src_beat[SOURCES];
+  int src_resp[SOURCES];
+  burst_t src_q[SOURCES][$];
+  logic [1:0] resp_expect[SOURCES][$];
+  int grants[SOURCES];
+  int waits[SOURCES][SOURCES];
+  int full_rotations = 0;
+
+  function automatic logic [AXI_ID_W-1:0] source_id(input int source);
+    case (source)
+      0: return HOST_ID_OUT;
+      1: return HOST_ID_CMPL;
+      default: return HOST_ID_SOFT;
+    endcase
+  endfunction
+
+  function automatic logic [AXI_DATA_W-1:0] beat_data(input int source, input int index, input int beat);
+    return {16{source[7:0], index[15:0], beat[7:0]}};
+  endfunction
+
+  function automatic logic [AXI_STRB_W-1:0] beat_strobes(input int source, input int index);
+    return AXI_STRB_W'(index * 7 + source);
+  endfunction
+
+  function automatic logic [AXI_DATA_W+AXI_STRB_W:0] expect_beat(input burst_t b, input int beat);
+    return {beat == b.len - 1, beat_strobes(b.source, b.index), beat_data(b.source, b.index, beat)};
+  endfunction
+
+  function automatic bit chance(input int pct);
+    return $urandom_range(99) < pct;
+  endfunction
+
+  // Source models
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      src_awvalid <= '0;
+      src_bready <= '0;
+      for (int k = 0; k < SOURCES; k++) begin
+        src_made[k] = 0;
+        src_granted[k] = 0;
+        src_beat[k] = 0;
+        src_resp[k] = 0;
+        src_q[k].delete();
+        resp_expect[k].delete();
+      end
+    end else begin
+      for (int k = 0; k < SOURCES; k++) begin
+        // Ask for a new burst once the last one is granted
+        if (src_awvalid[k] && src_awready[k]) begin
+          src_granted[k]++;
+          src_awvalid[k] <= 1'b0;
+        end else if (!src_awvalid[k] && arb_run && src_q[k].size() < SRC_PENDING && chance(req_pct)) begin
+          burst_t b;
+          b.source = k;
+          b.index = src_made[k];
+          b.len = $urandom_range(16, 1);
+          b.addr = {32'(k), 20'($urandom), 12'd0};
+          src_q[k].push_back(b);
+          src_made[k]++;
+          src_awvalid[k] <= 1'b1;
+          src_awaddr[k] <= b.addr;
+          src_awlen[k] <= AXI_LEN_W'(b.len - 1);
+        end
+
+        // Send the beats of the asked bursts in order
+        if (src_wvalid[k] && src_wready[k]) begin
+          src_beats_sent[k]++;
+          if (src_wlast[k]) begin
+            void'(src_q[k].pop_front());
+            src_beat[k] = 0;
+          end else begin
+            src_beat[k]++;
+          end
+        end
+
+        // Take responses
+        if (src_bvalid[k] && src_bready[k]) begin
+          if (resp_expect[k].size() == 0) begin
+            $error("source %0d: response without a burst", k);
+            errors++;
+          end else begin
+            if (src_bresp[k] != resp_expect[k][0]) begin
+              $error("source %0d: response %0d, expected %0d", k, src_bresp[k], resp_expect[k][0]);
+              errors++;
+            end
+            void'(resp_expect[k].pop_front());
+          end
+          src_resp[k]++;
+        end
+        src_bready[k] <= ($urandom_range(99) >= bp_pct);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < SOURCES; k++) begin
+      src_wvalid[k] = rst_n && src_q[k].size() != 0;
+      src_wdata[k] = '0;
+      src_wstrb[k] = '1;
+      src_wlast[k] = 1'b0;
+      if (src_q[k].size() != 0) begin
+        src_wdata[k] = beat_data(k, src_q[k][0].index, src_beat[k]);
+        src_wstrb[k] = beat_strobes(k, src_q[k][0].index);
+        src_wlast[k] = (src_beat[k] == src_q[k][0].len - 1);
+      end
+    end
+  end
+
+  // Round robin: while a source waits, every other source is granted at most once
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int t = 0; t < SOURCES; t++) begin
+        grants[t] = 0;
+        for (int k = 0; k < SOURCES; k++) waits[t][k] = 0;
+      end
+    end else if ((src_awvalid & src_awready) != '0) begin
+      if (!$onehot(src_awvalid & src_awready)) begin
+        $error("several grants in one cycle: %b", src_awvalid & src_awready);
+        errors++;
+      end
+      if (srst_quiesce) begin
+        $error("grant in the quiesce phase");
+        errors++;
+      end
+      if (src_awvalid == '1) full_rotations++;
+      for (int k = 0; k < SOURCES; k++) begin
+        if (src_awready[k]) begin
+          grants[k]++;
+          for (int t = 0; t < SOURCES; t++) begin
+            waits[k][t] = 0;
+            if (t != k && src_awvalid[t]) begin
+              waits[t][k]++;
+              if (waits[t][k] > 1) begin
+                $error("source %0d granted twice while source %0d waited", k, t);
+                errors++;
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Host memory: random ready, responses reordered across IDs and kept in order per ID
+  burst_t aw_seen[$];
+  logic [AXI_DATA_W+AXI_STRB_W:0] w_seen[$];
+  longint b_due[SOURCES][$];
+  logic [1:0] b_resp[SOURCES][$];
+  longint arb_cycle = 0;
+  int m_beat = 0;
+  int m_granted[SOURCES];
+  int beats_checked = 0;
+  bit in_burst = 1'b0;
+
+  always @(posedge clk) begin
+    arb_cycle <= arb_cycle + 1;
+    if (!rst_n) begin
+      m_awready <= 1'b0;
+      m_wready <= 1'b0;
+      m_bvalid <= 1'b0;
+      aw_seen.delete();
+      w_seen.delete();
+      m_beat = 0;
+      in_burst = 1'b0;
+      for (int k = 0; k < SOURCES; k++) begin
+        m_granted[k] = 0;
+        b_due[k].delete();
+        b_resp[k].delete();
+      end
+    end else begin
+      // Match each address with the next burst of its source
+      if (m_awvalid && m_awready) begin
+        int k;
+        burst_t b;
+        k = (m_awid == HOST_ID_OUT) ? 0 : (m_awid == HOST_ID_CMPL) ? 1 : (m_awid == HOST_ID_SOFT) ? 2 : -1;
+        if (k < 0) begin
+          $error("unknown AWID %0d", m_awid);
+          errors++;
+        end else begin
+          b.source = k;
+          b.index = m_granted[k];
+          b.len = int'(m_awlen) + 1;
+          b.addr = m_awaddr;
+          if (m_awaddr[AXI_ADDR_W-1:32] != 32'(k) || m_awsize != AXI_SIZE_64B || m_awburst != AXI_BURST_INCR) begin
+            $error("source %0d burst %0d: address %h or attributes", k, b.index, m_awaddr);
+            errors++;
+          end
+          m_granted[k]++;
+          aw_seen.push_back(b);
+        end
+      end
+
+      // Beats of one burst never pause once the first one is out
+      if (in_burst && !m_wvalid) begin
+        $error("host write data paused inside a burst");
+        errors++;
+      end
+      if (m_wvalid && m_wready) begin
+        w_seen.push_back({m_wlast, m_wstrb, m_wdata});
+        in_burst = !m_wlast;
+      end
+
+      // Pair beats with addresses in order
+      while (aw_seen.size() != 0 && w_seen.size() != 0) begin
+        burst_t b;
+        b = aw_seen[0];
+        if (w_seen[0] != expect_beat(b, m_beat)) begin
+          $error("source %0d burst %0d beat %0d: data, strobes or last differ", b.source, b.index, m_beat);
+          errors++;
+        end
+        void'(w_seen.pop_front());
+        beats_checked++;
+        m_beat++;
+        if (m_beat == b.len) begin
+          logic [1:0] resp;
+          m_beat = 0;
+          resp = ($urandom_range(9) == 0) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+          b_due[b.source].push_back(arb_cycle + $urandom_range(60, 2));
+          b_resp[b.source].push_back(resp);
+          resp_expect[b.source].push_back(resp);
+          void'(aw_seen.pop_front());
+        end
+      end
+
+      // Send one due response, picking the ID at random
+      if (m_bvalid && m_bready) m_bvalid <= 1'b0;
+      if (!m_bvalid || m_bready) begin
+        int first;
+        first = $urandom_range(SOURCES - 1);
+        for (int n = 0; n < SOURCES; n++) begin
+          int k;
+          k = (first + n) % SOURCES;
+          if (b_due[k].size() != 0 && b_due[k][0] <= arb_cycle) begin
+            m_bvalid <= 1'b1;
+            m_bid <= source_id(k);
+            m_bresp <= b_resp[k][0];
+            void'(b_due[k].pop_front());
+            void'(b_resp[k].pop_front());
+            break;
+          end
+        end
+      end
+      m_awready <= ($urandom_range(99) >= bp_pct);
+      m_wready <= ($urandom_range(99) >= bp_pct);
+    end
+  end
+
+  task automatic arb_phase(input string name, input int cycles, input int req, input int bp);
+    $display("ym_lib_tb: arbiter, %s", name);
+    req_pct = req;
+    bp_pct = bp;
+    arb_run = 1'b1;
+    repeat (cycles) @(posedge clk);
+    arb_run = 1'b0;
+    bp_pct = 0;
+    repeat (400) @(posedge clk);
+  endtask
+
+  task automatic arb_check();
+    int total;
+    total = 0;
+    for (int k = 0; k < SOURCES; k++) begin
+      total += src_made[k];
+      if (src_made[k] != src_granted[k] || src_made[k] != m_granted[k] || src_made[k] != src_resp[k]
+          || src_q[k].size() != 0) begin
+        $error("source %0d: %0d bursts asked, %0d granted, %0d on the master, %0d responses", k, src_made[k],
+               src_granted[k], m_granted[k], src_resp[k]);
+        errors++;
+      end
+    end
+    $display("ym_lib_tb: arbiter, %0d bursts (%0d, %0d, %0d by source), %0d beats", total, grants[0],
+             grants[1], grants[2], beats_checked);
+    $display("ym_lib_tb: arbiter, %0d grants with all three sources waiting", full_rotations);
+    if (full_rotations < 100 || grants[2] == 0) begin
+      $error("too few contended grants");
+      errors++;
+    end
+  endtask
+
   initial begin
+    srst_quiesce = 1'b0;
     $display("ym_lib_tb: reset");
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -172,6 +566,21 @@ module ym_lib_tb;
       $error("too few transfers: %0d", received);
       errors++;
     end
+
+    arb_phase("three saturated sources", ARB_CYCLES, 100, 0);
+    arb_phase("random requests and backpressure", ARB_CYCLES, 30, 30);
+
+    // No grant while quiesced; waiting requests are granted afterwards
+    $display("ym_lib_tb: arbiter, quiesce with requests waiting");
+    req_pct = 100;
+    arb_run = 1'b1;
+    repeat (50) @(posedge clk);
+    srst_quiesce = 1'b1;
+    arb_run = 1'b0;
+    repeat (200) @(posedge clk);
+    srst_quiesce = 1'b0;
+    repeat (600) @(posedge clk);
+    arb_check();
     if (errors == 0) $display("PASS ym_lib");
     else $fatal(1, "FAIL ym_lib: %0d errors", errors);
     $finish;

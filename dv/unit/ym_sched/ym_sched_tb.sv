@@ -106,6 +106,11 @@ module ym_sched_tb;
     .i_flush_valid(flush_valid),
     .i_flush_tag(flush_tag),
     .i_handed_off(2'b11),
+    .i_verdict_valid(1'b0),
+    .i_verdict_tag(1'b0),
+    .o_soft_end(),
+    .o_soft_end_tag(),
+    .i_drain_done(1'b0),
     .i_side_complete(side_complete),
     .o_dec_release(dec_release),
     .o_dec_release_side(dec_release_side),
@@ -410,8 +415,8 @@ module ym_sched_tb;
     check(last >= pre + int'(b.ctx.min_iter) || !b.ctx.budget_en, $sformatf(
           "%s: stopped after %0d iterations, before min_iter", name, last));
     check(budget_slot == b.ctx.slot, $sformatf("%s: budget slot %0d", name, budget_slot));
-    check(int'(u_dut.t_iter_r[fires[$].tag]) == t_iter(b), $sformatf(
-          "%s: T_iter %0d, expected %0d", name, u_dut.t_iter_r[fires[$].tag], t_iter(b)));
+    check(int'(u_dut.u_budget.t_iter_r[fires[$].tag]) == t_iter(b), $sformatf(
+          "%s: T_iter %0d, expected %0d", name, u_dut.u_budget.t_iter_r[fires[$].tag], t_iter(b)));
 
     // The tag's stop flag names the stopped iteration
     if (last < pre + int'(b.ctx.max_iter)) begin

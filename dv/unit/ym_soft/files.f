@@ -1,0 +1,17 @@
+rtl/ym_pkg.sv
+rtl/lib/ym_fifo.sv
+rtl/lib/ym_ram_1rw.sv
+rtl/lib/ym_ram_1r1w.sv
+rtl/lib/macros/fakeram7_64x256.sv
+rtl/lib/macros/fakeram7_256x256.sv
+rtl/lib/macros/fakeregfile_32x46.sv
+rtl/lib/macros/fakeregfile_64x64.sv
+rtl/lib/macros/fakeregfile_128x64.sv
+rtl/front/ym_divider.sv
+rtl/soft/ym_soft_order.sv
+rtl/soft/ym_soft_pack.sv
+rtl/soft/ym_soft_match.sv
+rtl/soft/ym_soft_ilv.sv
+rtl/soft/ym_soft_wr.sv
+rtl/soft/ym_soft.sv
+dv/unit/ym_soft/ym_soft_tb.sv
