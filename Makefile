@@ -34,13 +34,15 @@ lint: format-check
 	slang --top ym_top -f $(RTL_F) -f $(MODELS_F)
 	slang --top ym_top $(addprefix -G ,$(ALLOUT_PARAMS)) -f $(RTL_F) -f $(MODELS_F)
 
-# Structural elaboration of the whole design
+# Structural elaboration of the whole design; both builds run before the result
 elab:
 	@mkdir -p $(BUILD)/elab
-	@echo "elab: default build"
-	$(call elab_run,$(RTL_F),$(MODELS_F),$(BUILD)/elab/elab.log,)
-	@echo "elab: all-out build"
-	$(call elab_run,$(RTL_F),$(MODELS_F),$(BUILD)/elab/elab_allout.log,$(ALLOUT_PARAMS))
+	@fail=0; \
+	echo "elab: default build"; \
+	( $(call elab_run,$(RTL_F),$(MODELS_F),$(BUILD)/elab/elab.log,) ) || fail=1; \
+	echo "elab: all-out build"; \
+	( $(call elab_run,$(RTL_F),$(MODELS_F),$(BUILD)/elab/elab_allout.log,$(ALLOUT_PARAMS)) ) || fail=1; \
+	[ $$fail -eq 0 ]
 
 # Unit testbenches
 test-unit: $(addprefix $(RESULTS)/unit-,$(UNIT_TBS))
@@ -96,8 +98,34 @@ $(RESULTS)/perf-throughput_iter12: $(RESULTS)/top-throughput_iter12 $(RESULTS)/t
 	     $(BUILD)/top/allout-throughput_iter12/sim.log --max 0.55 --name throughput_iter12; \
 	  then echo pass > $@; else echo fail > $@; fi
 
+# All-out cases in Verilator, on the all-out build of the coverage run
+VLT_CASES := smoke_bg1 harq_retx_ndi
+TOP_VLT := $(addprefix $(RESULTS)/vlt-allout-,$(VLT_CASES))
+
+.PHONY: test-vlt
+test-vlt: $(TOP_VLT)
+
+$(RESULTS)/vlt-allout-build: FORCE
+	@mkdir -p $(RESULTS)
+	@echo "vlt: all-out testbench"
+	@if $(MAKE) --no-print-directory $(COV_DIR)/obj-top-allout/Vcov; then echo pass > $@; else echo fail > $@; fi
+
+$(TOP_VLT): $(RESULTS)/vlt-allout-%: $(RESULTS)/vlt-allout-build FORCE
+	@mkdir -p $(BUILD)/top/vlt-allout-$*
+	@echo "top: vlt-allout-$*"
+	@rm -f $(BUILD)/top/vlt-allout-$*/skipped
+	@dir=$(BUILD)/top/vlt-allout-$*; \
+	if [ "$$(cat $(RESULTS)/vlt-allout-build)" != pass ]; then echo fail > $@; \
+	elif ! $(PYTHON) dv/model/gen_case.py --build allout dv/tests/cases/$*.yaml $$dir > $$dir/gen.log 2>&1 \
+	     || [ -f $$dir/skipped ]; then echo fail > $@; \
+	elif timeout -k 30 $(COV_TIMEOUT) $(COV_DIR)/obj-top-allout/Vcov +case_dir=$$dir \
+	       $$(cat $$dir/sim_args 2>/dev/null) $(COV_RUN_FLAGS) +verilator+coverage+file+$$dir/coverage.dat \
+	       > $$dir/sim.log 2>&1 && grep -q "^PASS vlt-allout-$*$$" $$dir/sim.log; then echo pass > $@; \
+	else echo fail > $@; fi; \
+	tail -n 3 $$dir/sim.log 2>/dev/null; true
+
 test:
-	@$(MAKE) --no-print-directory -j$(JOBS) test-model test-unit test-top
+	@$(MAKE) --no-print-directory -j$(JOBS) test-model test-unit test-top test-vlt
 	@$(MAKE) --no-print-directory summary
 
 # Count results; a failure listed as a known issue does not fail the run

@@ -1,4 +1,4 @@
-# Line, branch and cover-bin coverage in Verilator, on the default build
+# Line, branch and cover-bin coverage in Verilator, on the default and the all-out build
 
 COV_MK := $(lastword $(MAKEFILE_LIST))
 
@@ -27,32 +27,56 @@ COV_MODEL := dv/model/gen_case.py $(wildcard dv/model/ym_model/*.py)
 
 .PHONY: coverage coverage-runs
 
-# Build, run, merge and report
+# Build, run, merge and report both builds. The unit testbenches count
+# towards the default build only.
 coverage:
-	@rm -rf $(COV_DIR)/runs $(COV_DIR)/annotated
-	@mkdir -p $(COV_DIR)/runs $(COV_DIR)/top $(COV_DIR)/unit
+	@rm -rf $(COV_DIR)/runs $(COV_DIR)/runs-allout $(COV_DIR)/annotated $(COV_DIR)/annotated-allout
+	@mkdir -p $(COV_DIR)/runs $(COV_DIR)/runs-allout $(COV_DIR)/top $(COV_DIR)/top-allout $(COV_DIR)/unit
 	@$(PYTHON) $(COV_REPORT) cases dv/tests/cases > $(COV_DIR)/cases.txt
-	@echo "coverage: $$(wc -l < $(COV_DIR)/cases.txt) top-level cases, unit testbenches $(COV_UNITS)"
+	@$(PYTHON) $(COV_REPORT) cases --build allout dv/tests/cases > $(COV_DIR)/cases-allout.txt
+	@echo "coverage: default build, $$(wc -l < $(COV_DIR)/cases.txt) top-level cases and unit testbenches $(COV_UNITS)"
+	@echo "coverage: all-out build ($(ALLOUT_PARAMS)), $$(wc -l < $(COV_DIR)/cases-allout.txt) top-level cases"
 	@$(MAKE) --no-print-directory -f $(COV_MK) -j$(JOBS) BUILD=$(BUILD) PYTHON=$(PYTHON) \
-	  COV_CASES="$$(cat $(COV_DIR)/cases.txt)" coverage-runs
-	@echo "coverage: merging $$(ls $(COV_DIR)/runs/*.dat | wc -l) coverage files"
-	@verilator_coverage -write $(COV_DIR)/merged.dat $(COV_DIR)/runs/*.dat
-	@verilator_coverage --annotate $(COV_DIR)/annotated --annotate-min 1 \
-	  $(COV_DIR)/merged.dat > $(COV_DIR)/annotate.log 2>&1 || { cat $(COV_DIR)/annotate.log; exit 1; }
-	@echo "coverage: annotated sources in $(COV_DIR)/annotated"
-	@$(PYTHON) $(COV_REPORT) report $(COV_DIR)/merged.dat --waivers $(COV_WAIVERS) \
-	  --testplan $(COV_TESTPLAN) --out $(COV_DIR) --runs $(COV_DIR)/runs --min $(COV_MIN)
+	  ALLOUT_PARAMS="$(ALLOUT_PARAMS)" COV_CASES="$$(cat $(COV_DIR)/cases.txt)" \
+	  COV_ALLOUT_CASES="$$(cat $(COV_DIR)/cases-allout.txt)" coverage-runs
+	@for build in default allout; do \
+	  suffix=$$( [ $$build = default ] || echo -$$build ); \
+	  echo "coverage: merging $$(ls $(COV_DIR)/runs$$suffix/*.dat | wc -l) coverage files of the $$build build"; \
+	  verilator_coverage -write $(COV_DIR)/merged$$suffix.dat $(COV_DIR)/runs$$suffix/*.dat || exit 1; \
+	  verilator_coverage --annotate $(COV_DIR)/annotated$$suffix --annotate-min 1 $(COV_DIR)/merged$$suffix.dat \
+	    > $(COV_DIR)/annotate$$suffix.log 2>&1 || { cat $(COV_DIR)/annotate$$suffix.log; exit 1; }; \
+	  echo "coverage: annotated sources in $(COV_DIR)/annotated$$suffix"; \
+	done
+	@$(PYTHON) $(COV_REPORT) report default=$(COV_DIR)/merged.dat allout=$(COV_DIR)/merged-allout.dat \
+	  --waivers $(COV_WAIVERS) --testplan $(COV_TESTPLAN) --out $(COV_DIR) \
+	  --runs default=$(COV_DIR)/runs --runs allout=$(COV_DIR)/runs-allout --min $(COV_MIN)
 
 coverage-runs: $(patsubst %,$(COV_DIR)/runs/unit-%.status,$(COV_UNITS)) \
-               $(patsubst %,$(COV_DIR)/runs/top-%.status,$(COV_CASES))
+               $(patsubst %,$(COV_DIR)/runs/top-%.status,$(COV_CASES)) \
+               $(patsubst %,$(COV_DIR)/runs-allout/top-%.status,$(COV_ALLOUT_CASES))
 
 # Verilate a testbench; Vcov__ver.d lists its sources for the next run, and the
 # touch marks the build current when Verilator found its output unchanged
 $(COV_DIR)/obj-top/Vcov.mk: $(COV_MAIN) dv/tb/files.f rtl/ym.f rtl/lib/macros/models.f $(COV_MK)
 	@mkdir -p $(@D)
-	@echo "coverage: verilating ym_tb"
+	@echo "coverage: verilating ym_tb, default build"
 	@verilator $(COV_VERILATOR_FLAGS) $(COV_MAIN) -f dv/tb/files.f --top-module ym_tb \
 	  -Mdir $(@D) > $(COV_DIR)/obj-top.log 2>&1 || { tail -n 30 $(COV_DIR)/obj-top.log; exit 1; }
+	@touch $@
+
+# The parameter file changes only with the parameters, so a new value rebuilds
+$(COV_DIR)/allout.params: FORCE
+	@mkdir -p $(@D)
+	@[ -n "$(ALLOUT_PARAMS)" ] || { echo "coverage: ALLOUT_PARAMS is not set"; exit 1; }
+	@echo "$(ALLOUT_PARAMS)" | cmp -s - $@ || echo "$(ALLOUT_PARAMS)" > $@
+
+$(COV_DIR)/obj-top-allout/Vcov.mk: $(COV_MAIN) dv/tb/files.f rtl/ym.f rtl/lib/macros/models.f $(COV_MK) \
+                                   $(COV_DIR)/allout.params
+	@mkdir -p $(@D)
+	@echo "coverage: verilating ym_tb, all-out build"
+	@verilator $(COV_VERILATOR_FLAGS) $(COV_MAIN) -f dv/tb/files.f --top-module ym_tb \
+	  $(addprefix -G,$(ALLOUT_PARAMS)) \
+	  -Mdir $(@D) > $(COV_DIR)/obj-top-allout.log 2>&1 || { tail -n 30 $(COV_DIR)/obj-top-allout.log; exit 1; }
 	@touch $@
 
 $(COV_DIR)/obj-unit-%/Vcov.mk: $(COV_MAIN) dv/unit/%/files.f $(COV_MK)
@@ -65,7 +89,7 @@ $(COV_DIR)/obj-unit-%/Vcov.mk: $(COV_MAIN) dv/unit/%/files.f $(COV_MK)
 -include $(wildcard $(COV_DIR)/obj-*/Vcov__ver.d)
 
 # Keep builds and generated cases for the next run
-.PRECIOUS: $(COV_DIR)/obj-unit-%/Vcov.mk $(COV_DIR)/obj-%/Vcov $(COV_DIR)/top/%.gen
+.PRECIOUS: $(COV_DIR)/obj-unit-%/Vcov.mk $(COV_DIR)/obj-%/Vcov $(COV_DIR)/top/%.gen $(COV_DIR)/top-allout/%.gen
 
 # Compile the C++ inside the job slots of this make
 $(COV_DIR)/obj-%/Vcov: $(COV_DIR)/obj-%/Vcov.mk
@@ -73,27 +97,45 @@ $(COV_DIR)/obj-%/Vcov: $(COV_DIR)/obj-%/Vcov.mk
 	+@$(MAKE) --no-print-directory -C $(@D) -f Vcov.mk $(COV_CXX_FLAGS) Vcov \
 	  > $(COV_DIR)/obj-$*.make.log 2>&1 || { tail -n 30 $(COV_DIR)/obj-$*.make.log; exit 1; }
 
-# Generate a case from the reference model; a failure is recorded for the run
+# Generate a case from the reference model; a failure is recorded for the run.
+# A case whose builds key leaves the build out is a failure too, because the
+# case list already holds only the cases of that build.
+# $(call cov_gen,CASE_FILE,OUTPUT_DIR,BUILD_NAME)
+define cov_gen
+@rm -rf $(2)
+@mkdir -p $(2)
+@if $(PYTHON) dv/model/gen_case.py --build $(3) $(1) $(2) > $(2).gen.log 2>&1 && [ ! -f $(2)/skipped ]; \
+  then echo ok > $@; else echo fail > $@; fi
+endef
+
 $(COV_DIR)/top/%.gen: dv/tests/cases/%.yaml $(COV_MODEL)
-	@rm -rf $(COV_DIR)/top/$*
-	@mkdir -p $(COV_DIR)/top/$*
-	@if $(PYTHON) dv/model/gen_case.py --build default $< $(COV_DIR)/top/$* > $(COV_DIR)/top/$*.gen.log 2>&1; \
-	  then echo ok > $@; else echo fail > $@; fi
+	$(call cov_gen,$<,$(COV_DIR)/top/$*,default)
+
+$(COV_DIR)/top-allout/%.gen: dv/tests/cases/%.yaml $(COV_MODEL)
+	$(call cov_gen,$<,$(COV_DIR)/top-allout/$*,allout)
 
 # Run one case; its coverage counts whatever the result
+# $(call cov_top_run,CASE,OBJ_DIR,CASE_DIR,RUN_DIR,LABEL)
+define cov_top_run
+@mkdir -p $(4)
+@if [ "$$(cat $(3).gen)" != ok ]; then \
+  rm -f $(3).gen; echo "fail (case generation)" > $@; \
+  echo "coverage: $(5) $(1) FAIL (case generation, see $(3).gen.log)"; exit 0; fi; \
+timeout -k 30 $(COV_TIMEOUT) $(2)/Vcov +case_dir=$(3) \
+  $$(cat $(3)/sim_args 2>/dev/null) $(COV_RUN_FLAGS) \
+  +verilator+coverage+file+$(4)/top-$(1).dat > $(4)/top-$(1).log 2>&1; \
+rc=$$?; \
+if [ $$rc -eq 0 ] && grep -q "^PASS $(1)$$" $(4)/top-$(1).log; then result=pass; \
+elif [ $$rc -eq 124 ]; then result="fail (time-out)"; else result=fail; fi; \
+[ -f $(4)/top-$(1).dat ] || result="$$result (no coverage file)"; \
+echo "$$result" > $@; echo "coverage: $(5) $(1) $$result"
+endef
+
 $(COV_DIR)/runs/top-%.status: $(COV_DIR)/obj-top/Vcov $(COV_DIR)/top/%.gen
-	@mkdir -p $(COV_DIR)/runs
-	@if [ "$$(cat $(COV_DIR)/top/$*.gen)" != ok ]; then \
-	  rm -f $(COV_DIR)/top/$*.gen; echo "fail (case generation)" > $@; \
-	  echo "coverage: top $* FAIL (case generation, see $(COV_DIR)/top/$*.gen.log)"; exit 0; fi; \
-	timeout -k 30 $(COV_TIMEOUT) $(COV_DIR)/obj-top/Vcov +case_dir=$(COV_DIR)/top/$* \
-	  $$(cat $(COV_DIR)/top/$*/sim_args 2>/dev/null) $(COV_RUN_FLAGS) \
-	  +verilator+coverage+file+$(COV_DIR)/runs/top-$*.dat > $(COV_DIR)/runs/top-$*.log 2>&1; \
-	rc=$$?; \
-	if [ $$rc -eq 0 ] && grep -q "^PASS $*$$" $(COV_DIR)/runs/top-$*.log; then result=pass; \
-	elif [ $$rc -eq 124 ]; then result="fail (time-out)"; else result=fail; fi; \
-	[ -f $(COV_DIR)/runs/top-$*.dat ] || result="$$result (no coverage file)"; \
-	echo "$$result" > $@; echo "coverage: top $* $$result"
+	$(call cov_top_run,$*,$(COV_DIR)/obj-top,$(COV_DIR)/top/$*,$(COV_DIR)/runs,top)
+
+$(COV_DIR)/runs-allout/top-%.status: $(COV_DIR)/obj-top-allout/Vcov $(COV_DIR)/top-allout/%.gen
+	$(call cov_top_run,$*,$(COV_DIR)/obj-top-allout,$(COV_DIR)/top-allout/$*,$(COV_DIR)/runs-allout,top-allout)
 
 # Run one unit testbench, after its vectors where it has a generator
 $(COV_DIR)/runs/unit-%.status: $(COV_DIR)/obj-unit-%/Vcov
@@ -110,3 +152,5 @@ $(COV_DIR)/runs/unit-%.status: $(COV_DIR)/obj-unit-%/Vcov
 	elif [ $$rc -eq 124 ]; then result="fail (time-out)"; else result=fail; fi; \
 	[ -f $(COV_DIR)/runs/unit-$*.dat ] || result="$$result (no coverage file)"; \
 	echo "$$result" > $@; echo "coverage: unit $* $$result"
+
+FORCE:

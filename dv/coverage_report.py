@@ -16,8 +16,8 @@ EXCLUDED_PREFIXES = ("rtl/lib/macros/",)
 KINDS = ("line", "branch", "all")
 
 
-def top_cases(case_dir):
-    """Names of the top-level cases without a long: 1 key that run in the default build."""
+def top_cases(case_dir, build="default"):
+    """Names of the top-level cases without a long: 1 key that run in the given build."""
     names = []
     for entry in sorted(os.listdir(case_dir)):
         if not entry.endswith(".yaml"):
@@ -27,7 +27,7 @@ def top_cases(case_dir):
         config = spec.get("config") or {}
         if str(spec.get("long", 0)) == "1" or str(config.get("long", 0)) == "1":
             continue
-        if "default" not in (spec.get("builds") or ["default"]):
+        if build not in (spec.get("builds") or [build]):
             continue
         names.append(entry[: -len(".yaml")])
     return names
@@ -144,7 +144,7 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
-def summarize(points, waivers, out_dir):
+def summarize(points, waivers, out_dir, suffix=""):
 
     # Sum each point over parameterizations and instances, so a line or branch
     # is covered when any instance ran it; files outside rtl/ and the macro
@@ -165,8 +165,7 @@ def summarize(points, waivers, out_dir):
             line_hits[(path, line)] = max(line_hits[(path, line)], count)
 
     files = sorted({key[0] for key in branches} | {key[0] for key in line_hits})
-    sources = load_sources(files + [waiver.path for waiver in waivers])
-    errors = check_waiver_text(waivers, sources)
+    sources = load_sources(files)
 
     # Apply waivers
     def waived(path, line, kind):
@@ -197,9 +196,6 @@ def summarize(points, waivers, out_dir):
             stats[path]["branches"][0] += 1
         else:
             missed_branches[path].append((line, label, branch_lines[(path, line, column, label)]))
-    for waiver in waivers:
-        if waiver.used == 0:
-            errors.append(f"{waiver.origin}: waiver matches no coverage point")
 
     # Group files by directory
     groups = collections.OrderedDict()
@@ -262,11 +258,11 @@ def summarize(points, waivers, out_dir):
             detail.append(f"  branch {line:>5}  [{label}] {mark}{text_of(lines, line)}")
 
     os.makedirs(out_dir, exist_ok=True)
-    with open(os.path.join(out_dir, "summary.txt"), "w") as handle:
+    with open(os.path.join(out_dir, f"summary{suffix}.txt"), "w") as handle:
         handle.write("\n".join(report) + "\n")
-    with open(os.path.join(out_dir, "missed.txt"), "w") as handle:
+    with open(os.path.join(out_dir, f"missed{suffix}.txt"), "w") as handle:
         handle.write("\n".join(detail) + "\n")
-    return report, total, errors, unknown
+    return report, total, unknown
 
 
 def testplan_section(path, title):
@@ -426,35 +422,55 @@ def run_table(status_dir):
     return rows
 
 
+def named_paths(values, origin):
+    """NAME=PATH arguments as (name, path) pairs; a bare PATH belongs to the default build."""
+    pairs = []
+    for value in values:
+        name, _, path = value.rpartition("=")
+        name = name or "default"
+        if not path:
+            raise ValueError(f"{origin}: '{value}' names no file")
+        if name in (known for known, _ in pairs):
+            raise ValueError(f"{origin}: build {name} given twice")
+        pairs.append((name, path))
+    return pairs
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     sub = parser.add_subparsers(dest="command", required=True)
-    cases = sub.add_parser("cases", help="list the top-level cases without long: 1")
+    cases = sub.add_parser("cases", help="list the top-level cases of a build without long: 1")
     cases.add_argument("case_dir")
-    report = sub.add_parser("report", help="summarize a merged coverage file")
-    report.add_argument("dat")
+    cases.add_argument("--build", default="default")
+    report = sub.add_parser("report", help="summarize the merged coverage file of each build")
+    report.add_argument("dat", nargs="+", help="BUILD=FILE, or FILE for the default build")
     report.add_argument("--waivers", default="dv/coverage_waivers.txt")
     report.add_argument("--out", default="build/coverage")
-    report.add_argument("--runs", help="folder of <run>.status files")
+    report.add_argument("--runs", action="append", default=[],
+                        help="BUILD=DIR, a folder of <run>.status files")
     report.add_argument("--min", type=float, default=90.0)
     report.add_argument("--testplan", default="doc/testplan.rst")
     args = parser.parse_args()
 
     if args.command == "cases":
-        print("\n".join(top_cases(args.case_dir)))
+        print("\n".join(top_cases(args.case_dir, args.build)))
         return 0
 
     try:
+        builds = named_paths(args.dat, "coverage file")
+        run_dirs = named_paths(args.runs, "--runs")
         waivers = read_waivers(args.waivers)
     except ValueError as error:
-        print(f"coverage: bad waiver: {error}")
+        print(f"coverage: {error}")
         return 1
-    if not os.path.exists(args.dat):
-        print(f"coverage: {args.dat} is missing")
-        return 1
+    for name, path in builds:
+        if not os.path.exists(path):
+            print(f"coverage: {path} of the {name} build is missing")
+            return 1
 
     # Show the runs, failing ones included
-    runs = run_table(args.runs) if args.runs else []
+    runs = [(f"{name} {run}", status) for name, folder in run_dirs
+            for run, status in run_table(folder)]
     failed = [name for name, status in runs if status != "pass"]
     for name, status in runs:
         if status != "pass":
@@ -462,29 +478,45 @@ def main():
     if runs:
         print(f"coverage: {len(runs) - len(failed)} runs passed, {len(failed)} failed")
 
-    try:
-        points = read_points(args.dat)
-    except (OSError, ValueError) as error:
-        print(f"coverage: {error}")
-        return 1
-    lines, total, errors, unknown = summarize(points, waivers, args.out)
-    print("\n".join(lines))
-    print(f"coverage: {unknown['line']} lines and {unknown['branch']} branches end in a return, "
-          "which Verilator never counts; they stay in the totals as missed")
-    print(f"coverage: missed lines and branches in {os.path.join(args.out, 'missed.txt')}")
+    # Lines and branches of each build against the same waivers
+    all_points = []
+    figures = []
+    failing = False
+    for name, path in builds:
+        try:
+            points = read_points(path)
+        except (OSError, ValueError) as error:
+            print(f"coverage: {error}")
+            return 1
+        all_points.extend(points)
+        suffix = "" if name == "default" else f"-{name}"
+        lines, total, unknown = summarize(points, waivers, args.out, suffix)
+        print(f"coverage: {name} build")
+        print("\n".join(lines))
+        print(f"coverage: {name} build, {unknown['line']} lines and {unknown['branch']} branches "
+              "end in a return, which Verilator never counts; they stay in the totals as missed")
+        print(f"coverage: missed lines and branches in "
+              f"{os.path.join(args.out, f'missed{suffix}.txt')}")
+        if not total["lines"][1] or not total["branches"][1]:
+            print(f"coverage: no RTL coverage point found in the {name} build")
+            return 1
+        line_pct = percent(*total["lines"])
+        branch_pct = percent(*total["branches"])
+        failing |= line_pct < args.min or branch_pct < args.min
+        figures.append((name, total, line_pct, branch_pct))
+
+    # A waiver must still hold its text and apply in at least one build
+    errors = check_waiver_text(waivers, load_sources([waiver.path for waiver in waivers]))
+    for waiver in waivers:
+        if waiver.used == 0:
+            errors.append(f"{waiver.origin}: waiver matches no coverage point")
     for error in errors:
         print(f"coverage: waiver error: {error}")
-    line_pct = percent(*total["lines"])
-    branch_pct = percent(*total["branches"])
-    print(f"coverage: lines {line_pct:.1f}% branches {branch_pct:.1f}%")
-    if not total["lines"][1] or not total["branches"][1]:
-        print("coverage: no RTL coverage point found")
-        return 1
 
-    # Cover bins of the testbench against the test plan
+    # Cover bins of the testbench against the test plan, over the runs of every build
     try:
         bin_total, bin_hit, bin_listed, bin_left_out, bin_errors = check_bins(
-            points, args.testplan, args.out)
+            all_points, args.testplan, args.out)
     except (OSError, ValueError) as error:
         print(f"coverage: cover bins: {error}")
         return 1
@@ -496,9 +528,15 @@ def main():
     if not bin_total:
         print("coverage: no covergroup bin found")
         return 1
-    if errors or bin_errors or line_pct < args.min or branch_pct < args.min:
-        print(f"coverage: FAIL (minimum {args.min:.1f}% each, waivers must all apply, "
-              "every bin hit or listed)")
+
+    print(f"coverage: {'build':<10} {'lines':<21} branches")
+    for name, total, line_pct, branch_pct in figures:
+        lines, branches = total["lines"], total["branches"]
+        print(f"coverage: {name:<10} {line_pct:5.1f}% {lines[0]:>6}/{lines[1]:<6} "
+              f"{branch_pct:5.1f}% {branches[0]:>6}/{branches[1]}")
+    if errors or bin_errors or failing:
+        print(f"coverage: FAIL (minimum {args.min:.1f}% each in every build, waivers must all "
+              "apply, every bin hit or listed)")
         return 1
     print("coverage: PASS")
     return 0
