@@ -26,9 +26,11 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement, with a block's own utilization, density or macro
-# halo where it needs one. The host write arbiter has almost 2,000 pins and
-# little logic, so its die is sized by the pin perimeter.
+# halo where it needs one. The host write arbiter (almost 2,000 pins) and the
+# soft-output drain (about 3,400 pins) have little logic, so their dies are
+# sized by the pin perimeter.
 CORE_UTILIZATION_ym_host_wr_arb = 5
+CORE_UTILIZATION_ym_drain = 3
 
 export CORE_UTILIZATION ?= $(or $(CORE_UTILIZATION_$(DESIGN_NAME)),45)
 export CORE_ASPECT_RATIO = 1
@@ -41,6 +43,11 @@ export MACRO_PLACE_HALO = $(or $(MACRO_PLACE_HALO_$(DESIGN_NAME)),2 2)
 MACRO_PLACEMENT_TCL_ym_harq = $(SYN_DIR)ym_harq_macros.tcl
 export MACRO_PLACEMENT_TCL = $(MACRO_PLACEMENT_TCL_$(DESIGN_NAME))
 
+# Keep the module hierarchy of the netlist in a block whose tables synthesis
+# keeps apart, so that the routed netlist still holds them as modules
+OPENROAD_HIERARCHICAL_ym_sched = 1
+export OPENROAD_HIERARCHICAL = $(or $(OPENROAD_HIERARCHICAL_$(DESIGN_NAME)),0)
+
 # Spread the pins of the wide buses over two layers in each direction and
 # three tracks apart, because at the default pitch of two tracks on one layer
 # the router leaves shorts beside the pins
@@ -49,6 +56,9 @@ export IO_PLACER_V = M5 M7
 export PLACE_PINS_ARGS = -min_distance 3 -min_distance_in_tracks
 
 # Timing repair
-export HOLD_SLACK_MARGIN ?= 5
+# The SRAM write-data pins of ym_chbuf have a 50 ps hold time, and a repair
+# margin of 5 ps left -2.4 ps after extraction
+HOLD_SLACK_MARGIN_ym_chbuf = 20
+export HOLD_SLACK_MARGIN ?= $(or $(HOLD_SLACK_MARGIN_$(DESIGN_NAME)),5)
 export SETUP_SLACK_MARGIN ?= 0
 export TNS_END_PERCENT = 100
