@@ -297,3 +297,68 @@ test name is a result of ``make test`` unless another target is named.
        channel buffer dispatches it.
      - ``top-allout-budget_slot_reuse``, ``top-allout-budget_overload_one_block``
      - yes, passes
+   * - DR-25
+     - One core, a transport block with ``soft_en`` of three blocks with
+       1053 output bytes each. ym_out is granted the burst of beats 16 to
+       31, which needs block 1, so the soft writes of block 0 queue behind
+       it and the export unit's read-out stops. Block 1 cannot drain, the
+       core does not start block 2, and ym_out's next burst, which needs
+       block 2, waits for ever.
+     - High
+     - Every source of the host write arbiter asks for a burst only when it
+       holds every beat of it. The export unit stages 16 beats and the
+       partial beat at a block boundary. An assertion per source checks
+       that a granted burst's data never pauses before its last beat.
+     - ``top-soft_dr25_backpressure`` and its all-out run, ``unit-ym_lib``
+     - yes, passes
+   * - DR-26
+     - At Zc 384 a column is six 64-position words. Two export-buffer banks
+       with one write port each take two words per cycle, so the
+       throughput case's drain takes 75 cycles instead of 25 and the
+       all-active case 198. The drain also waits for the previous soft
+       block's read-out, which a drain bound cannot include.
+     - Medium
+     - Eight banks by word index modulo 8, the drain in ascending column
+       order with the shared word carried in flops, and the wait for the
+       export unit stated and measured apart from the drain.
+     - ``unit-ym_dec`` and ``unit-ym_dec_dual`` (drain at Zc 384, 208 and
+       2 against the bound), ``top-throughput_soft`` and its all-out run
+     - yes, passes
+   * - DR-27
+     - py3gpp's rate matching takes -1 as a filler. In extrinsic mode a soft
+       value of -1 is common, so py3gpp drops it and every later byte
+       shifts, while the model and the RTL agree. Without -1 fillers a
+       block with fillers fails the other way.
+     - Medium
+     - py3gpp runs on an image of position indices with the fillers at -1,
+       and its output gathers the model's soft image.
+     - ``pytest dv/model/tests/test_soft.py`` (both graphs, Qm 1 to 8, E
+       above Ncb, limited-buffer rv3, a short last block with fillers),
+       the same check in the case generator for every job, and
+       ``unit-ym_soft``
+     - yes, passes
+   * - DR-28
+     - Two one-block jobs with ``soft_en`` end 10 cycles apart on two
+       cores. The second's completion comes about 230 cycles after the
+       first's, because its soft writes wait for the first's read-out, so
+       a fixed latency from the end time cannot hold.
+     - Low
+     - The fixed latency stays for plain jobs, and the specification gives
+       jobs with ``soft_en`` a bound that adds the drain and read-out of
+       the job's last block and of the soft block before it.
+       deadline_miss keeps the end time of the decoded output.
+     - The completion latency check of every top-level case with
+       ``soft_en`` and no backpressure
+     - yes, passes
+   * - DR-29
+     - The completion writer raised its write address when the first of
+       the entry's four beats was queued, so its data could pause inside
+       the granted burst and hold the host write channel, against the
+       burst rule that the export unit relies on.
+     - Medium
+     - The completion writer asks for its burst only when all four beats
+       are queued.
+     - The burst assertions of ym_host_wr_arb in every top-level case,
+       ``unit-ym_front``
+     - yes, passes
+

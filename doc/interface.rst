@@ -187,9 +187,10 @@ the pipeline is stalled or quiesced.
 
 The HARQ master keeps at most 8 read bursts and 8 write bursts outstanding,
 and issues a read only when its read data buffer has room for the whole
-burst. On the host master at most 8 output write bursts are outstanding.
-Output writes (ID 1) and completion writes (ID 2) are arbitrated a whole
-burst at a time, and responses are matched by ID. The memory may return
+burst. On the host master at most 8 output write bursts and 8 soft-output write
+bursts are outstanding. Output writes (ID 1), completion writes (ID 2) and
+soft-output writes (ID 3) are arbitrated a whole burst at a time, round
+robin, and responses are matched by ID. The memory may return
 responses of different IDs in any order. Responses of one ID return in
 request order, as AXI4 requires.
 
@@ -206,8 +207,8 @@ Every response is OKAY.
 Offset     Name                     Access  Reset         Description
 =========  =======================  ======  ============  =============================
 0x000      ``ID``                   RO      0x594D4C44    Block identifier ("YMLD").
-0x004      ``VERSION``              RO      0x00010002    Major 1 in bits 31:16, minor
-                                                          2 in bits 15:0.
+0x004      ``VERSION``              RO      0x00010003    Major 1 in bits 31:16, minor
+                                                          3 in bits 15:0.
 0x008      ``BUILD``                RO      build         Build parameters.
 0x010      ``CONTROL``              RW      0             Enable and soft reset.
 0x014      ``STATUS``               RO      0             Activity and sticky errors.
@@ -250,6 +251,8 @@ Offset     Name                     Access  Reset         Description
                                                           iteration of core 0.
 0x0C4      ``ITER_CYCLES1``         RO      0             Same for core 1. Reads 0
                                                           with one core.
+0x0C8      ``PERF_SOFT_BLOCKS``     WC      0             Code blocks whose soft
+                                                          output was read out.
 =========  =======================  ======  ============  =============================
 
 RO registers ignore writes. A write with some strobes low changes only the
@@ -265,79 +268,79 @@ counter is 32 bits wide and wraps from 0xFFFFFFFF to 0. Unlisted bits read
 Register fields
 ~~~~~~~~~~~~~~~
 
-=================  =======  ==================  ======  ===========================
-Register           Bits     Field               Access  Description
-=================  =======  ==================  ======  ===========================
-``BUILD``          9:0      ``Z_MAX``           RO      Value of ``Z_MAX``.
-``BUILD``          16       ``DUAL_ISSUE``      RO      Value of ``DUAL_ISSUE``.
-``BUILD``          17       ``HARQ_COMPAND``    RO      Value of ``HARQ_COMPAND``.
-``BUILD``          21:20    ``DEC_CORES``       RO      Value of ``DEC_CORES``.
-``CONTROL``        0        ``ENABLE``          RW      Descriptor fetch is allowed.
-``CONTROL``        1        ``SOFT_RESET``      W1S     Writing 1 starts a soft
-                                                        reset. Reads 1 until it
-                                                        has ended, then clears
-                                                        itself.
-``STATUS``         0        ``BUSY``            RO      Descriptors wait in the
-                                                        ring while ``ENABLE`` is
-                                                        set and the ring is not
-                                                        halted, a descriptor read
-                                                        is outstanding, a fetched
-                                                        descriptor has no posted
-                                                        completion yet, or a burst
-                                                        is outstanding on either
-                                                        master.
-``STATUS``         1        ``SRST``            RO      A soft reset is in progress
-                                                        (same as
-                                                        ``CONTROL.SOFT_RESET``).
-``STATUS``         2        ``RING_HALTED``     RO      Descriptor fetch stopped on
-                                                        a read error. Cleared by a
-                                                        soft reset.
-``STATUS``         3        ``CMPL_WRITE_ERR``  RO      A completion write had an
-                                                        error response. Sticky,
-                                                        cleared by a soft or hard
-                                                        reset.
-``DESC_SIZE``      16:0     ``SIZE``            RW      Entries, 1 to 65536. A
-                                                        write of 0 or of a value
-                                                        above 65536 is ignored.
-``CMPL_SIZE``      16:0     ``SIZE``            RW      As ``DESC_SIZE``.
-``DESC_PROD``      15:0     ``INDEX``           RW      Next entry software will
-                                                        fill.
-``DESC_CONS``      15:0     ``INDEX``           RO      Next entry to fetch.
-``CMPL_PROD``      15:0     ``INDEX``           RO      Next entry to be written.
-``CMPL_CONS``      15:0     ``INDEX``           RW      Next entry software will
-                                                        read.
-``IRQ_STATUS``     0        ``CMPL``            W1C     ``CMPL_PROD`` advanced.
-``IRQ_STATUS``     1        ``TAG_DROP``        W1C     A packet was dropped for a
-                                                        wrong tag.
-``IRQ_STATUS``     2        ``RING_HALT``       W1C     Descriptor fetch halted on
-                                                        a read error.
-``IRQ_STATUS``     3        ``CMPL_WRITE_ERR``  W1C     A completion write had an
-                                                        error response.
-``IRQ_STATUS``     4        ``DEADLINE``        W1C     ``CMPL_PROD`` advanced past
-                                                        a completion with
-                                                        deadline_miss.
-``IRQ_ENABLE``     4:0      ``ENABLE``          RW      One enable per cause, same
-                                                        bit positions.
-``TIME``           31:0     ``TIME``            RW      Increments by one in every
-                                                        cycle and wraps from
-                                                        0xFFFFFFFF to 0. A write
-                                                        loads the merged value,
-                                                        which the next cycle
-                                                        reads; the count goes on
-                                                        from it. Reset only by
-                                                        ``i_rst_n``.
-``BUDGET_RESERVE`` 15:0     ``CYCLES``          RW      See Iteration budget.
-``ITER_CYCLES0``   15:0     ``CYCLES``          RO      Cycles from the first issue
-                                                        of the core's most recent
-                                                        full iteration that was
-                                                        followed by another
-                                                        iteration of the same block
-                                                        to the first issue of that
-                                                        next iteration, saturating
-                                                        at 0xFFFF. Status only,
-                                                        never used by the budget.
-                                                        Kept by a soft reset.
-=================  =======  ==================  ======  ===========================
+==================  =======  ==================  ======  ===========================
+Register            Bits     Field               Access  Description
+==================  =======  ==================  ======  ===========================
+``BUILD``           9:0      ``Z_MAX``           RO      Value of ``Z_MAX``.
+``BUILD``           16       ``DUAL_ISSUE``      RO      Value of ``DUAL_ISSUE``.
+``BUILD``           17       ``HARQ_COMPAND``    RO      Value of ``HARQ_COMPAND``.
+``BUILD``           21:20    ``DEC_CORES``       RO      Value of ``DEC_CORES``.
+``CONTROL``         0        ``ENABLE``          RW      Descriptor fetch is allowed.
+``CONTROL``         1        ``SOFT_RESET``      W1S     Writing 1 starts a soft
+                                                         reset. Reads 1 until it
+                                                         has ended, then clears
+                                                         itself.
+``STATUS``          0        ``BUSY``            RO      Descriptors wait in the
+                                                         ring while ``ENABLE`` is
+                                                         set and the ring is not
+                                                         halted, a descriptor read
+                                                         is outstanding, a fetched
+                                                         descriptor has no posted
+                                                         completion yet, or a burst
+                                                         is outstanding on either
+                                                         master.
+``STATUS``          1        ``SRST``            RO      A soft reset is in progress
+                                                         (same as
+                                                         ``CONTROL.SOFT_RESET``).
+``STATUS``          2        ``RING_HALTED``     RO      Descriptor fetch stopped on
+                                                         a read error. Cleared by a
+                                                         soft reset.
+``STATUS``          3        ``CMPL_WRITE_ERR``  RO      A completion write had an
+                                                         error response. Sticky,
+                                                         cleared by a soft or hard
+                                                         reset.
+``DESC_SIZE``       16:0     ``SIZE``            RW      Entries, 1 to 65536. A
+                                                         write of 0 or of a value
+                                                         above 65536 is ignored.
+``CMPL_SIZE``       16:0     ``SIZE``            RW      As ``DESC_SIZE``.
+``DESC_PROD``       15:0     ``INDEX``           RW      Next entry software will
+                                                         fill.
+``DESC_CONS``       15:0     ``INDEX``           RO      Next entry to fetch.
+``CMPL_PROD``       15:0     ``INDEX``           RO      Next entry to be written.
+``CMPL_CONS``       15:0     ``INDEX``           RW      Next entry software will
+                                                         read.
+``IRQ_STATUS``      0        ``CMPL``            W1C     ``CMPL_PROD`` advanced.
+``IRQ_STATUS``      1        ``TAG_DROP``        W1C     A packet was dropped for a
+                                                         wrong tag.
+``IRQ_STATUS``      2        ``RING_HALT``       W1C     Descriptor fetch halted on
+                                                         a read error.
+``IRQ_STATUS``      3        ``CMPL_WRITE_ERR``  W1C     A completion write had an
+                                                         error response.
+``IRQ_STATUS``      4        ``DEADLINE``        W1C     ``CMPL_PROD`` advanced past
+                                                         a completion with
+                                                         deadline_miss.
+``IRQ_ENABLE``      4:0      ``ENABLE``          RW      One enable per cause, same
+                                                         bit positions.
+``TIME``            31:0     ``TIME``            RW      Increments by one in every
+                                                         cycle and wraps from
+                                                         0xFFFFFFFF to 0. A write
+                                                         loads the merged value,
+                                                         which the next cycle
+                                                         reads; the count goes on
+                                                         from it. Reset only by
+                                                         ``i_rst_n``.
+``BUDGET_RESERVE``  15:0     ``CYCLES``          RW      See Iteration budget.
+``ITER_CYCLES0``    15:0     ``CYCLES``          RO      Cycles from the first issue
+                                                         of the core's most recent
+                                                         full iteration that was
+                                                         followed by another
+                                                         iteration of the same block
+                                                         to the first issue of that
+                                                         next iteration, saturating
+                                                         at 0xFFFF. Status only,
+                                                         never used by the budget.
+                                                         Kept by a soft reset.
+==================  =======  ==================  ======  ===========================
 
 A write of ``DESC_PROD`` or ``CMPL_CONS`` with a value not below the ring's
 size is ignored. Program a ring's base and size before you set
@@ -362,8 +365,9 @@ Counter                 Increments by one
 ``ERR_DESC``            when ``CMPL_PROD`` advances past a completion with desc_err
 ``ERR_LENGTH``          when ``CMPL_PROD`` advances past a completion with len_err
 ``ERR_HARQ``            when ``CMPL_PROD`` advances past a completion with harq_err
-``ERR_WRITE``           when ``CMPL_PROD`` advances past a completion with out_err or past
-                        one whose own write had an error response, by two when both hold
+``ERR_WRITE``           when ``CMPL_PROD`` advances past a completion with out_err or
+                        soft_err or past one whose own write had an error response, by two
+                        when both hold
 ``PERF_BLOCKS``         when the per-block status of a code block reaches the completion
                         logic
 ``PERF_ITERS``          as each iteration or pre-iteration of a code block ends, by two when
@@ -374,6 +378,8 @@ Counter                 Increments by one
 ``PERF_BUDGET_STOPS``   when the per-block status of a code block with its budget-stop bit set
                         reaches the completion logic
 ``ERR_DEADLINE``        when ``CMPL_PROD`` advances past a completion with deadline_miss
+``PERF_SOFT_BLOCKS``    when the export unit has read the last soft value of a code block
+                        out of its buffer
 ======================  =====================================================================
 
 ``ERR_WRITE`` counts a transport block once however many of its output
@@ -449,12 +455,17 @@ Byte       Bits    Field                   Meaning
                                            ``max_iter``.
 50-51      11:0    ``slot_blocks_after``   Code blocks that the later descriptors of
                                            the same slot hold.
+52         0       ``soft_en``             Soft-output export on for this job.
+52         1       ``soft_mode``           0 for APP values, 1 for extrinsic values.
+56-63      63:0    ``soft_addr``           Soft-output address, 64-byte aligned when
+                                           ``soft_en`` is set.
 =========  ======  ======================  =============================================
 
-Bytes 52 to 63 are reserved, and so are the bits of bytes 3 to 11, 48, 49
-and 51 not listed. The block ignores them. ``harq_flush`` and ``ndi`` are ignored when
+Bytes 53 to 55 are reserved, and so are the bits of bytes 3 to 11, 48, 49,
+51 and 52 not listed. The block ignores them. ``harq_flush`` and ``ndi`` are ignored when
 ``harq_en`` is 0. ``deadline`` and ``min_iter`` are ignored when
-``budget_en`` is 0. ``slot`` and ``slot_blocks_after`` set the waiting
+``budget_en`` is 0, and ``soft_mode`` and ``soft_addr`` when ``soft_en``
+is 0. ``slot`` and ``slot_blocks_after`` set the waiting
 count of the slot whatever ``budget_en`` (see Iteration budget), so a job
 without the budget that shares a slot with budgeted jobs is counted too.
 Descriptors that leave bytes 48 to 51 at 0 count in slot 0.
@@ -474,7 +485,8 @@ A descriptor is illegal when any of these holds:
 * ``compand`` set in a build with ``HARQ_COMPAND`` = 0 (whatever
   ``harq_en``);
 * ``lbrm`` set with ``tbs_lbrm`` = 0;
-* ``budget_en`` set with ``min_iter`` 0 or above ``max_iter``.
+* ``budget_en`` set with ``min_iter`` 0 or above ``max_iter``;
+* ``soft_en`` set with ``soft_addr`` not 64-byte aligned.
 
 An illegal descriptor is not decoded and causes no HARQ or output traffic.
 Every value derived from it (C, K', Zc, E, k0, Ncb and the rest) is 0. Its
@@ -1041,6 +1053,94 @@ L_harq, the write response of the completion comes at most
 ``harq_en`` is set, with N the output beats of the job. The testbench
 checks this bound in every case without backpressure.
 
+Soft output
+-----------
+
+A job with ``soft_en`` also writes the decoder's soft output, so that a
+MIMO detector can rerun with the LLRs of every coded bit as priors. Byte n
+at ``soft_addr`` + n is the soft value of LLR n of the job's packet, that
+is of the n-th LLR of the stream, before de-interleaving. The G bytes are
+written as one run of ceil(G / 64) beats, cut into bursts by the bus rule,
+with ID 3. Every beat has every strobe set, except the last beat, which
+strobes its bytes 0 to ((G - 1) mod 64). Block r covers the bytes from
+E_0 + ... + E_(r-1) on, so a block can begin in mid-beat. Soft output is
+written for every legal descriptor with ``soft_en``, whatever its CRC,
+length, HARQ or budget outcome. The LLRs missing from a short packet count
+as zero, as for decoding, and their soft values are written like any
+other.
+
+Values. Each soft value is an 8-bit signed number in [-127, 127] in the
+decoder's LLR units (after ``llr_scale``), taken from the decoder state
+after the block's last iteration, the one whose hard decision is the
+result. ch is the block's 6-bit channel value of the position (see Channel
+values), and c2v is the check-to-variable message of the only row of an
+extension column.
+
+==============  ========================  ==========================
+Column          ``soft_mode`` 0 (APP)     ``soft_mode`` 1 (extrinsic)
+==============  ========================  ==========================
+Kernel          APP                       sat8(APP - ch)
+Extension       sat8(ch + c2v)            c2v
+==============  ========================  ==========================
+
+sat8 saturates to [-127, 127]. An extension row that did not run in the
+block, because the block passed in a pre-iteration, has c2v 0. A value
+is positive for a likely 0 bit, as the LLRs of the stream are. Circular-buffer
+position k takes the value of column floor(k / Zc) + 2, lane k mod Zc. The
+E LLRs of a block map onto circular-buffer positions as in Rate recovery,
+so every repetition of a position (E above Ncb) carries the same value,
+and filler positions are never written.
+
+Last iteration. A block with ``soft_en`` never starts an iteration
+speculatively. With ``early_term`` its next iteration or pre-iteration
+starts only when the verdict of the previous one is known, so the state
+after the last iteration is the one that gives the result.
+
+Drain and read-out. When a block with ``soft_en`` ends, its core passes
+its final state to the export unit, one column per cycle (the drain). The
+core starts its next block only after the drain, while the hand-over of
+the block's hard decisions to the output unit does not wait for it. The
+export unit takes drains in dispatch order, and only when the previous
+block's soft values have all been read out of its buffer. It then reads
+the block's E values in packet order at about 64 values per cycle and
+writes them out. The completion of a job with ``soft_en`` is written only
+after every soft-output write of the job has its response.
+
+Once granted, a drain takes at most its columns plus T_DRAIN_FIXED = 9
+cycles: the first column leaves the core 10 cycles after the grant and the
+rest follow one per cycle. A drain carries the kernel columns from 2 on (24
+for BG1, 12 for BG2) and one column per active extension row, at most
+SOFT_DRAIN_COLS = 66. The wait for the grant (the head of the soft-order
+queue and the read-out of the previous block) is not part of it. The
+read-out of block x ends at most R(x) + 8 cycles after its last drained
+column, with R(x) its runs of at most 64 positions:
+
+    R(x) = Qm ceil(E_x / (64 Qm)) + 2 Qm ceil(E_x / (Qm (Ncb_x - F_x)))
+
+and F_x the filler positions of the block. In the throughput condition a
+block holds the buffer for 189 cycles (10 to the first column, 25 columns,
+153 runs and the pipeline).
+
+Latency to the completion. The fixed latency of Iteration budget does not
+hold for a job with ``soft_en``, because its completion waits for its soft
+writes and those wait for the read-out of the soft block before. When the
+host accepts every write at once and answers each burst within L_host
+cycles, and the HARQ memory within L_harq, the write response of the
+completion comes at most 256 + N + 2 L_host (+ 3 L_harq with ``harq_en``)
++ D(P) + D(L) + 2 L_host cycles after the job's end time, with L the job's
+last block, P the block with ``soft_en`` dispatched just before L (D(P) = 0
+without one) and D(x) = SOFT_DRAIN_COLS + T_DRAIN_FIXED + R(x) + 48. The
+bound assumes that no older soft block is still being read out at the
+job's end time. The testbench checks it in every case without
+backpressure.
+
+Budget. A block with ``soft_en`` and ``early_term`` waits up to
+T_SOFT_WAIT = 56 cycles for each verdict, so its T_iter is that of
+Iteration budget plus T_SOFT_WAIT. Its decision uses
+T_TAIL_SOFT = T_TAIL + SOFT_DRAIN_COLS + T_DRAIN_FIXED = 235 in place of
+T_TAIL, so the budget rules of Iteration budget hold with these two
+values.
+
 Decoded output
 --------------
 
@@ -1060,29 +1160,31 @@ whatever its CRC, length or HARQ outcome.
 Completion entry
 ----------------
 
-===========  ======  ==============================================================
-Byte         Bits    Content
-===========  ======  ==============================================================
-0-1          15:0    tag
-2            0       desc_err (``CST_DESC_ERR``)
-2            1       len_err (``CST_LEN_ERR``)
-2            2       harq_err (``CST_HARQ_ERR``)
-2            3       out_err, an output write had an error response (``CST_OUT_ERR``)
-2            4       tb_crc_ok (``CST_TB_CRC_OK``)
-2            5       every block's crc_ok (``CST_ALL_CB_OK``)
-2            6       deadline_miss (``CST_DEADLINE_MISS``): the job has ``budget_en``
-                     and some block's end time is after ``deadline``
-3            7:0     C, 0 on desc_err
-4-5          15:0    Sum of the blocks' iteration counts
-8-15         63:0    cookie
-16-19        31:0    End time: the latest end time among the blocks (that of block
-                     C - 1), for every job with C > 0, whatever ``budget_en``
-64 + r       7       crc_ok of block r, for r < C
-64 + r       6:0     Iteration count of block r, for r < C
-224 + r/8    r mod 8 Budget-stop bit of block r, for r < C (r/8 rounded down)
-===========  ======  ==============================================================
+===========  =======  ==============================================================
+Byte         Bits     Content
+===========  =======  ==============================================================
+0-1          15:0     tag
+2            0        desc_err (``CST_DESC_ERR``)
+2            1        len_err (``CST_LEN_ERR``)
+2            2        harq_err (``CST_HARQ_ERR``)
+2            3        out_err, an output write had an error response (``CST_OUT_ERR``)
+2            4        tb_crc_ok (``CST_TB_CRC_OK``)
+2            5        every block's crc_ok (``CST_ALL_CB_OK``)
+2            6        deadline_miss (``CST_DEADLINE_MISS``): the job has ``budget_en``
+                      and some block's end time is after ``deadline``
+2            7        soft_err, a soft-output write had an error response
+                      (``CST_SOFT_ERR``)
+3            7:0      C, 0 on desc_err
+4-5          15:0     Sum of the blocks' iteration counts
+8-15         63:0     cookie
+16-19        31:0     End time: the latest end time among the blocks (that of block
+                      C - 1), for every job with C > 0, whatever ``budget_en``
+64 + r       7        crc_ok of block r, for r < C
+64 + r       6:0      Iteration count of block r, for r < C
+224 + r/8    r mod 8  Budget-stop bit of block r, for r < C (r/8 rounded down)
+===========  =======  ==============================================================
 
-Every other byte is 0, including bit 7 of byte 2, the bytes 64 + r of
+Every other byte is 0, including the bytes 64 + r of
 blocks r >= C and the budget-stop bits of blocks r >= C. A completion with
 desc_err has only the tag, bit 0 of byte 2 and the cookie set, so its C,
 iteration sum and end time are 0.
@@ -1115,6 +1217,9 @@ Error response on a descriptor read            That entry is not consumed, so
 Error response on a HARQ read or write         As in HARQ transactions, harq_err.
 Error response on an output write              The completion reports out_err, and
                                                ``ERR_WRITE`` counts the completion.
+Error response on a soft-output write          The completion reports soft_err, and
+                                               ``ERR_WRITE`` counts the completion.
+                                               The other soft values are written.
 Error response on a completion write           ``CMPL_PROD`` still advances and
                                                ``IRQ_STATUS.CMPL`` is set.
                                                ``STATUS.CMPL_WRITE_ERR`` and
@@ -1221,8 +1326,10 @@ Concurrent requests
      - The burst completes, because its data was held before its address.
    * - Soft reset during a packet
      - TREADY is low until the clear, then the rest of the packet is dropped up to TLAST.
-   * - Host output and completion writes
-     - Arbitrated a whole burst at a time. Completions follow the completion rule.
+   * - Host output, completion and soft-output writes
+     - Arbitrated a whole burst at a time, round robin. Completions follow the completion rule.
+   * - Soft reset while a code block drains its soft values or while they are read out
+     - The drain and the read-out are dropped with the data path. Soft-output bursts already issued complete.
    * - HARQ transactions of different transport blocks
      - The order is free unless they name the same buffer.
    * - Both decoder cores finish a code block in the same cycle, or the later block finishes first

@@ -30,6 +30,9 @@ dec_col         see below            ym_dec          ym_out          one per cor
 order           core index           ym_chbuf        ym_out          push and full, one per dispatch
 cb_status       ym_cb_status_t       ym_out          ym_front        one per block, in order
 out_done        ym_tb_done_t         ym_out          ym_front        after every output write response
+tb_soft         ym_tb_ctx_t          ym_front        ym_soft         one per legal job with soft_en
+soft_done       ym_tb_done_t         ym_soft         ym_front        err = soft write error, after every
+                                                                     soft write response
 ==============  ===================  ==============  ==============  =====================================
 
 ``dec_col`` carries ``dec_col_data`` (Z_MAX bits, lane l is bit col Zc + l,
@@ -184,16 +187,74 @@ the wide first-stage select was the tightest path of the core. An
 assertion in ym_shift checks the relation for every valid input.
 
 The c2v record store of ym_cnu keeps, per row and lane, min1 and min2 as
-5-bit magnitudes after scaling (0 to 31, the c2v limit) and the 5-bit
-slot of idx, 15 bits a lane. The signs are kept in a store of their own,
+5-bit magnitudes after scaling (0 to 31, the c2v limit), the 5-bit
+slot of idx and the sign of the message to the row's extension column,
+16 bits a lane. The last bit serves only the soft-output drain, which
+rebuilds an extension column's c2v from the record without the sign
+store. The signs are kept in a store of their own,
 one bit a lane.
+
+Soft-output export
+------------------
+
+A block with ``soft_en`` runs in ym_dec as any other, except that its
+scheduler starts no iteration before the previous verdict is known when
+early termination is on. When it ends, ym_drain raises ``o_soft_req`` with
+the block's context once every layer write of the block is done and its
+side is complete. After ``i_soft_grant`` it walks the kernel columns from 2
+on and the extension columns of the active rows, one per cycle. Kernel
+columns go through the core's first read stage and a read shift network
+at rotation 0, with the channel values from the side. Extension columns
+take their channel values from the side and their c2v from the row's
+record, and every extension circulant has shift 0, so they need no
+rotation. The core releases its side and takes its next block only after
+the last drained column.
+
+ym_soft holds the soft-order queue (ym_soft_order, 2 ``DEC_CORES``
+entries of core indices), pushed at every dispatch of a block with
+``soft_en``. It grants the core at the queue head when the export buffer
+is free and the head's transport-block record has arrived, and pops the
+entry at the drain's last column. The dispatcher of ym_chbuf holds off
+while the queue is full.
+
+=================  ================================================================
+Stage              Function
+=================  ================================================================
+ym_soft_pack       places each column at its lane offset (column c starts at
+                   position (c - 2) Zc) and writes its words into eight banks by
+                   word index modulo 8. The word a column shares with the next one
+                   is held in flops and written whole, because the macros have no
+                   write mask.
+export buffer      396 words of 512 bits, eight banks of ym_ram_1rw (two
+                   fakeram7_64x256 macros each).
+ym_soft_match      walks the block's E positions from k0 in de-interleaver row
+                   order, cuts each 64-offset row segment at the filler start and
+                   at the wrap at Ncb, and reads each run from two banks.
+ym_soft_ilv        collects the Qm row segments of one round in flops and gathers
+                   them into chunks of 64 values in packet order.
+ym_soft_wr         packs chunks into beats, so that a block starts where the
+                   previous one ended, stages 16 beats, cuts bursts by the bus
+                   rule, keeps at most 8 bursts outstanding and reports each
+                   transport block after its last write response.
+=================  ================================================================
+
+The next drain is granted only after the read-out has issued the last
+read of the previous block, so one buffer suffices. The grant waits for
+the transport-block record because the rate matcher needs Qm before the
+first run.
 
 Host write port
 ---------------
 
-ym_out (ID 1) and the completion writer in ym_front (ID 2) each drive an
-AXI4 write request (AW, W, B) into ym_host_wr_arb, which grants whole
-bursts, keeps write data in address order and routes each response by ID.
+ym_out (ID 1), the completion writer in ym_front (ID 2) and ym_soft (ID 3)
+each drive an AXI4 write request (AW, W, B) into ym_host_wr_arb, which
+grants whole bursts round robin, keeps write data in address order and
+routes each response by ID. A source raises its write address only when
+it holds every beat of the burst, and an assertion per source checks that
+its write data never pauses between the first and the last beat of a
+granted burst. Without this rule a burst of ym_out that needs the next
+code block could hold the channel while that block's drain waits for
+ym_soft's writes.
 Descriptor reads (ID 0) use the read channels of m_axi_host directly.
 
 Library modules
@@ -210,5 +271,5 @@ ym_ram_1r1w         WIDTH, DEPTH; i_clk, i_we, i_waddr, i_wdata, i_re, i_raddr,
                     o_rdata. Read data one cycle after i_re. Macros above 4096 bits.
 ym_ram_1rw          WIDTH, DEPTH; i_clk, i_en, i_we, i_addr, i_wdata, o_rdata. Read
                     data one cycle after i_en with i_we low. Macros above 4096 bits.
-ym_host_wr_arb      see Host write port.
+ym_host_wr_arb      see Host write port (three sources).
 ==================  ================================================================

@@ -106,7 +106,8 @@ no column, with pairs taken greedily along the layer order for the case of
 every row active. ``rows_disjoint`` and ``disjoint_rows`` give the same test
 for any two rows. All three are constant functions evaluated at elaboration.
 
-With ``DUAL_ISSUE`` = 1, ym_sched builds the test of ``disjoint_rows`` from
+With ``DUAL_ISSUE`` = 1, ym_sched_layer_rom, the layer table module of
+ym_sched, builds the test of ``disjoint_rows`` from
 one column map per row of ``ROW_COL`` at elaboration, because evaluating the
 function for every pair of rows made lint run for many minutes. At each layer
 boundary it pairs the next two active extension rows when they share no
@@ -197,6 +198,77 @@ BG2, core rows, 4    dual    53      52        1.019
 The generator fails when an iteration exceeds T_iter in either schedule or
 graph, or when T_iter lies outside 1.0 to 1.1 times the measured cycles in
 one of the two BG1 cases. BG2 has no stated target.
+
+Soft-output blocks
+------------------
+
+A block with soft_en exports the decoder state after its last iteration, so it
+never runs a speculative iteration. With early termination, ym_sched holds the
+generator at the first circulant of every later iteration (or pre-iteration)
+until ym_term has given the verdict of the previous one. A passing verdict
+ends the block at that point, as a pass during a side-load hold does. Blocks
+without soft_en keep speculating and run exactly as before.
+
+The wait runs from the last write of the iteration's last layer through the
+CRC of the snapshot to the refill of the three table stages. It is longest when
+the iteration ends on a core row, because that row writes 19 columns. T_iter
+of a soft_en block with early termination therefore includes T_SOFT_WAIT
+(56 cycles), and its deadline comparison uses T_TAIL_SOFT, which adds the
+longest drain to T_TAIL. Both constants are in the package.
+
+=====================================  ======  =========  ==============
+Case (soft_en, early termination)      Issue   T_iter     Measured
+=====================================  ======  =========  ==============
+BG1, every row                         single  391        377
+BG1, every row                         dual    381        352
+BG1, core rows alone                   single  137        132
+BG1, core rows alone                   dual    141        132
+=====================================  ======  =========  ==============
+
+The measured wait from an iteration's last circulant to the next one's first
+is at most 57 cycles, against at most 10 for plain blocks.
+
+When a soft_en block ends, ym_sched hands it to the drain (ym_drain) instead of
+releasing its side, and starts no other block until the drain is done. The
+drain raises o_soft_req once every APP, record and sign write of the block has
+landed and the side holds all of its columns. After the grant it passes one
+column per cycle through an eight-stage pipeline:
+
+=====  ==================================================================
+Stage  Step
+=====  ==================================================================
+0      The next column: kernel columns from 2 on, then the extension
+       column of each active extension row in ascending row order
+1      Extension shift of the row from the base-graph table
+2      Record read of the extension row, and the first half of the
+       reduction modulo Zc
+3      Second half of the reduction
+4      Read of the kernel column from the APP array towards shift 0, or
+       the extension c2v rebuilt from the record and its stored sign,
+       with the inverse rotation
+5, 6   Read shift network, and the channel-buffer read of the column
+7      Exported value into the output register
+=====  ==================================================================
+
+The record store keeps, beside min1, min2 and the index, the sign of each
+extension column's c2v, so the drain needs no sign-store read. An extension
+row that has no record of the block (the block passed in a pre-iteration)
+exports a c2v of 0.
+
+The last column leaves the core at most the number of drained columns plus
+T_DRAIN_FIXED (9) cycles after the grant. The scheduler may start the next
+block when the drain's last column is in stage 2, so the next block's first
+circulant issues after the drain's last channel read, 8 cycles after the
+grant plus the drained columns in the unit tests. The side is released after
+that read.
+
+==============  ===============  ========================  =====
+Zc              Drained columns  Grant to last column      Bound
+==============  ===============  ========================  =====
+384             66               75                        75
+208             44               53                        53
+2               50               59                        59
+==============  ===============  ========================  =====
 
 Package tables
 --------------

@@ -21,6 +21,8 @@ Test                                Run by
 ``top-<name>``                      ``make test``, case file
                                     ``dv/tests/cases/<name>.yaml``
 ``unit-<name>``                     ``make test``, testbench in ``dv/unit/<name>/``
+``vlt-allout-<name>``               ``make test``, a top-level case in the all-out
+                                    build compiled by Verilator
 ``test_<name>.py``                  ``make test`` (result ``model``), pytest files
                                     in ``dv/model/tests`` and ``rtl/gen``
 formal jobs                         ``make formal``, listed in ``formal/jobs.txt``
@@ -441,7 +443,7 @@ completion is written before the TLAST of its job's packet.
        of the cycles, so that decoded blocks back up: both cores wait at
        their outputs and every channel-buffer side holds a block. A noisy
        block runs to ``max_iter`` among error-free ones.
-     - fails in the all-out build
+     - passes
    * - ``top-cores_srst_kernel_only``
      - Review case DR-15, default build only: the testbench holds the soft
        reset request until one core decodes a kernel-only side, whose
@@ -449,7 +451,88 @@ completion is written before the TLAST of its job's packet.
        decoded block that the host writes (held low in 99 percent of the
        cycles) cannot take yet. The reset must end, start no new burst while
        it is in progress, and the jobs after it must decode.
-     - fails
+     - passes
+   * - ``top-soft_modes``
+     - Soft output of the same noisy blocks in APP and in extrinsic mode, in
+       both graphs, a two-block transport block whose blocks end in
+       mid-beat, and ``soft_addr`` in mid-page. Every soft byte equals the
+       model's, and the soft run is cut into bursts at every 1 KB boundary
+       with the strobes of the last beat ending at byte (G - 1) mod 64.
+     - passes
+   * - ``top-soft_qm_all``
+     - Soft output at Qm 1, 2, 4, 6 and 8, with two and three layers and
+       partial last segment rounds, so the export interleaver inverts every
+       de-interleaver.
+     - passes
+   * - ``top-soft_repetition``
+     - E beyond Ncb in both graphs and at Zc 2, where every repetition of a
+       position carries the same soft value and row segments split at the
+       fillers and at the Ncb wrap.
+     - passes
+   * - ``top-soft_lbrm_rv3``, ``top-soft_fillers_short_last``
+     - Limited-buffer Ncb with rv0 and rv3 on combined HARQ buffers, and
+       filler positions, which are never exported, in whole filler columns
+       and in the short last block of a two-block transport block.
+     - passes
+   * - ``top-soft_zc_2_15_208``
+     - Soft output at lifting sizes 2 and 208 in BG1 and 15 in BG2, in both
+       modes.
+     - passes
+   * - ``top-soft_early_term``
+     - Soft values after the last iteration: blocks that pass in a
+       pre-iteration (extension c2v 0), in a middle iteration or never, and
+       fixed iterations without early termination.
+     - passes
+   * - ``top-soft_budget_stop``
+     - One slot of soft_en jobs under overload, where the budget stops
+       blocks. The soft bytes of each block equal the model's at the
+       iteration count that its completion reports, and the budget rules
+       hold with the soft_en values of T_iter and T_TAIL.
+     - passes
+   * - ``top-soft_harq_retx``
+     - rv0 then rv2 with the same NDI and then an NDI toggle on two HARQ
+       buffers, BG1 and BG2 alternating, so the soft values of a
+       retransmission come from the combined buffer.
+     - passes
+   * - ``top-soft_cores_mixed``
+     - soft_en and plain jobs mixed, in which a block runs to ``max_iter``
+       while later blocks finish first on the other core. Drains are taken
+       in dispatch order, and the completion of every soft_en job is checked
+       against the soft bound of the specification.
+     - passes
+   * - ``top-soft_dr25_backpressure``
+     - Review case DR-25: host writes held low in 85 percent of the cycles
+       while three-block transport blocks write output runs of 1053 bytes
+       per block and soft runs of 9000 or 4002 bytes per block, so neither
+       run ends a block on a beat boundary. Every job completes.
+     - passes
+   * - ``top-soft_write_err``
+     - An error response on a soft-output write between good soft_en jobs,
+       and one job with errors on an output and on its last soft write.
+       soft_err is set exactly for those jobs, the other soft values are
+       written, and ``ERR_WRITE`` counts each completion once.
+     - passes
+   * - ``top-soft_illegal_addr``
+     - ``soft_en`` with a ``soft_addr`` that is not 64-byte aligned, also
+       with HARQ, gets a desc_err completion and causes no traffic, while an
+       unaligned ``soft_addr`` or ``soft_mode`` without ``soft_en`` is
+       ignored.
+     - passes
+   * - ``top-soft_queue_full``
+     - Host writes held low in 98 percent of the cycles while soft_en and
+       plain jobs alternate, so that drains wait for the read-out, staged
+       16-beat bursts wait at the arbiter and the cores hold their blocks.
+       The soft-order queue fills in the one-core build.
+     - passes
+   * - ``top-soft_srst_drain``, ``top-soft_srst_write``
+     - A soft reset while the last submitted job's block drains its soft
+       values, and while its second soft-output burst is open, after the
+       jobs before it have completed. The case fails unless the drain or
+       the burst is open when the slave takes the ``CONTROL`` write. The cut
+       job gets no completion, and a ``DESC_PROD`` write offered during the
+       reset is taken as soon as it ends and starts new jobs, which decode
+       and export.
+     - passes
 
 Several planned checks have no case of their own and are covered as
 follows, each with the status of the tests named.
@@ -573,6 +656,12 @@ target fails its test.
        ``dv/perf_ratio.py`` checks from the two logs. It measures 542 against
        1008 cycles, a ratio of 0.538.
      - passes
+   * - ``top-throughput_soft``
+     - The throughput condition with soft output in APP mode on every job.
+       At most 352 cycles per block with two cores and 704 with one,
+       measured as in ``top-throughput``. It measures 322 cycles with two
+       cores and 557 with one.
+     - passes
 
 Random tests
 ------------
@@ -605,10 +694,13 @@ Random tests
 Cover points
 ------------
 
-The coverage run requires 90 percent of the lines and of the branches of
-the RTL, every exclusion listed with its reason in
-``dv/coverage_waivers.txt``. It measures the top-level cases and the unit
-tests ``unit-ym_front_small`` and ``unit-ym_harq`` in Verilator.
+The coverage run measures two builds in Verilator. The default build runs
+the top-level cases and the unit tests ``unit-ym_front_small`` and
+``unit-ym_harq``, and the all-out build runs every top-level case of that
+build. Each build requires 90 percent of the lines and of the branches of
+the RTL, under the same exclusions, each listed with its reason in
+``dv/coverage_waivers.txt``. The cover bins are counted over the runs of
+both builds.
 
 .. list-table::
    :header-rows: 1
@@ -618,7 +710,7 @@ tests ``unit-ym_front_small`` and ``unit-ym_harq`` in Verilator.
      - What it checks
      - Status
    * - ``make coverage``
-     - 90 percent of lines and 90 percent of branches.
+     - 90 percent of lines and 90 percent of branches in each build.
      - passes
    * - Cover points
      - Every bin of the table below is hit, or listed with its reason under
@@ -725,6 +817,17 @@ merged coverage data.
        descriptor is fetched, deadlines ahead of and behind ``TIME`` across
        its wrap, budget stops of one slot on both cores and on one core
      - ``cg_budget``
+   * - Soft output
+     - APP and extrinsic mode per graph, Qm 1, 2, 4, 6 and 8, E beyond Ncb,
+       a drain with and without a gap between its columns, a row segment
+       that splits into two and into three runs, a drain request waiting
+       for the other core at the queue head and for the read-out, a full
+       16-beat burst waiting at the arbiter, the soft-order queue full, a
+       transport block whose second block begins in mid-beat, an error
+       response on a soft write, and a soft reset during a drain and during
+       a soft write. ``ym_tb_cover_soft`` samples them from the ports of
+       the cores and of ym_soft and from the host port.
+     - ``cg_soft``
 
 Bins not reached
 ~~~~~~~~~~~~~~~~
@@ -742,17 +845,14 @@ line that no longer matches a missed bin fails the run too.
    * - ``cg_registers.cp_event.counter_write_meets_step``
      - The top-level testbench writes no counter. ``unit-ym_front`` writes a
        counter in the cycle of an increment.
-   * - ``cg_backpressure.channel_by_cycles.reg_b_x_many``
-     - The register driver raises BREADY 0 to ``delay_max`` cycles after it
-       starts a write, so a response waits 4 cycles only when its address
-       and data are accepted early and the draw is late. The budget cases
-       added register writes that change the driver's draws, and no run of
-       the present cases reaches the bin. A write response held for 4
-       cycles or more is not checked by any test.
    * - ``cg_backpressure.channel_by_cycles.reg_ar_x_many``
      - The register driver offers a read address only after the data of
        its previous read, and the slave holds ARREADY low only while a read
        response waits, so an offered address never waits 4 cycles.
+   * - ``cg_soft.cp_event.drain_gap``
+     - The cores drain one column per cycle from the first to the last, so
+       no top-level case sees a gap. ``unit-ym_soft`` drains with random
+       gaps from its own core model.
 
 Bins left out
 ~~~~~~~~~~~~~
