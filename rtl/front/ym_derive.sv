@@ -107,6 +107,8 @@ module ym_derive
   logic [G_W-1:0] gp_r;
   logic [E_W-1:0] e_quot_r;
   logic e_round_r;
+  logic [E_W+2:0] e_part_lo_r;
+  logic [E_W+2:0] e_part_hi_r;
   logic [E_W+5:0] e_lo_wide_r;
   logic [E_W-1:0] e_lo_r;
   logic [E_W-1:0] e_hi_r;
@@ -439,16 +441,20 @@ module ym_derive
         if (div_done) gp_r <= G_W'(div_quotient);
       end
 
+      // Split the product E' Nl Qm over two cycles by the halves of Nl Qm, so
+      // that no cycle holds a whole 30-by-6 multiply
       ST_E_WAIT: begin
         if (div_done) begin
           e_quot_r <= E_W'(div_quotient);
           e_round_r <= !div_rem_zero;
           num_lo_r <= num_cb_r - CB_IDX_W'(div_remainder);
+          e_part_lo_r <= (E_W + 3)'(E_W'(div_quotient)) * (E_W + 3)'(nlqm_r[2:0]);
+          e_part_hi_r <= (E_W + 3)'(E_W'(div_quotient)) * (E_W + 3)'(nlqm_r[5:3]);
         end
       end
 
       ST_E_MUL: begin
-        e_lo_wide_r <= (E_W + 6)'(e_quot_r) * (E_W + 6)'(nlqm_r);
+        e_lo_wide_r <= (E_W + 6)'(e_part_lo_r) + ((E_W + 6)'(e_part_hi_r) << 3);
         ncb_r <= n_r;
       end
 
@@ -509,6 +515,9 @@ module ym_derive
   assign o_busy = (state_r != ST_IDLE);
 
 `ifndef SYNTHESIS
+  a_e_product :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == ST_E_CHECK |-> e_lo_wide_r == (E_W + 6)'(e_quot_r) * (E_W + 6)'(nlqm_r));
   a_out_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tb_valid && !i_tb_ready |=> $past(
       i_srst_clear
