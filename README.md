@@ -1,4 +1,4 @@
-# Yuma-LDPC 1.2
+# Yuma-LDPC 1.3
 
 Yuma-LDPC is a 5G NR uplink shared-channel LDPC decoding subsystem in
 SystemVerilog. It takes descriptors from a ring in host memory and the LLRs of
@@ -6,7 +6,8 @@ each transport block from an AXI4-Stream, recovers and HARQ-combines the
 circular buffer of every code block, decodes it on one of two 384-lane
 layered min-sum decoder cores, checks the code-block and transport-block
 CRCs, and writes the decoded transport block and a completion entry back to
-host memory.
+host memory. On request it also writes the decoder's soft output in the order
+of the LLR packet, for a MIMO detector's next pass.
 
 ```
  s_axis LLR -> ym_ingress -> ym_rrec (soft buffer) -> ym_harq <-> m_axi HARQ
@@ -15,13 +16,20 @@ host memory.
    |  ^                                  ym_chbuf (DEC_CORES + 1 sides, dispatch)
    v  |                                     |                      |
    |  |                              ym_dec core 0          ym_dec core 1
-   |  |                                     |                      |
- m_axi host <- write arbiter <- ym_out (takes the core at the head of the
-   ^                                    dispatch-order FIFO)
+   |  |                               |  drain  |            |  drain  |
+   |  |                               |         +--> ym_soft <--+      |
+   |  |                               v    (soft-order queue, export   v
+   |  |                              ym_out      buffer, rate matcher,
+   |  |                                |         Qm interleaver)
+ m_axi host <- write arbiter <---------+-------------+
+   ^
  s_axil registers, o_irq
 ```
 
-Each ym_dec holds ym_sched, ym_app, ym_cnu, ym_shift and ym_term.
+Each ym_dec holds ym_sched, ym_app, ym_cnu, ym_shift, ym_term and ym_drain.
+ym_out takes decoded blocks from the core at the head of the dispatch-order
+FIFO, and ym_soft takes drains from the core at the head of its soft-order
+queue.
 
 ## Features
 
@@ -60,12 +68,19 @@ Each ym_dec holds ym_sched, ym_app, ym_cnu, ym_shift and ym_term.
   rows and generated stall tables. The completion entry reports a
   budget-stop bit per block, deadline_miss and the transport block's end
   time, and counters and an interrupt cause report stops and misses.
+- Soft-output export (`soft_en` in the descriptor). A block's final APP
+  values (kernel columns) and ch + c2v (extension columns), or their
+  extrinsic parts, are drained from its core into ym_soft, which rate-matches
+  and interleaves them back into packet order and writes G bytes per
+  transport block at `soft_addr`. A block with `soft_en` never speculates an
+  iteration, so its exported state is that of its result. The completion
+  waits for the soft writes and reports soft_err.
 - Transport-block assembly with CRC24A or CRC16, AXI4 write-out that never
   crosses 4 KB.
 
 The default build has two cores, dual issue and companded HARQ storage. The
 all-out build (`DEC_CORES=1 DUAL_ISSUE=0 HARQ_COMPAND=0`) has one core and
-neither feature. This is release 1.2 (`VERSION` register 0x0001_0002). The interface is
+neither feature. This is release 1.3 (`VERSION` register 0x0001_0003). The interface is
 specified in `doc/interface.rst`, the register header is `sw/ym_regs.h`, and
 the design review table is `doc/design_review.rst`.
 
@@ -78,11 +93,11 @@ simulation and equivalence tools are in `tools/` (see `tools/README.rst`).
 | Target | What it runs | In `make ci` |
 |---|---|---|
 | `make lint` | Verible formatting of every SystemVerilog file, Verilator `-Wall` and slang on the default and the all-out build | yes |
-| `make elab` | structural elaboration of the default and the all-out build: no latch, loop, undriven or multiply driven net | yes |
+| `make elab` | structural elaboration of the default and the all-out build: no latch, loop, undriven or multiply driven net, and no read that can pass the end of an array | yes |
 | `make formal` | SymbiYosys proofs at `Z_MAX` 16 (`formal/README.rst`) | yes |
-| `make mutants` | the 42 planted faults of `dv/mutants/mutants.tsv`, each against its test | yes |
-| `make test` | reference-model tests, unit testbenches, and every top-level case of `dv/tests/cases/` against the reference model from a random start state, in the default build (`top-<case>`) and in the all-out build (`top-allout-<case>`) | yes |
-| `make coverage` | line and branch coverage of the RTL and the test plan's cover points in Verilator over the top-level cases, default build | yes |
+| `make mutants` | the 50 planted faults of `dv/mutants/mutants.tsv`, each against its test | yes |
+| `make test` | reference-model tests, unit testbenches, and every top-level case of `dv/tests/cases/` against the reference model from a random start state, in the default build (`top-<case>`) and in the all-out build (`top-allout-<case>`), and two all-out cases built by Verilator (`vlt-allout-<case>`) | yes |
+| `make coverage` | line and branch coverage of the RTL and the test plan's cover points in Verilator over the top-level cases, default and all-out build | yes |
 | `make model` | Murphi models of the HARQ buffer protocol (needs the `rumur` package) | no |
 | `make bler` | error rate of the model against floating-point layered belief propagation (`dv/bler/README.rst`) | no |
 | `make synth`, `make pnr`, `make resetx`, `make gls` | synthesis of every unit at `Z_MAX` 384, layout of every unit at `Z_MAX` 96, reset from X and one top-level case on the netlist (`syn/README.rst`) | no |
@@ -99,24 +114,29 @@ simulation and equivalence tools are in `tools/` (see `tools/README.rst`).
 | Iteration bound T_iter against the measured iteration, BG1 every row and BG1 core rows with row 4, single issue | at most 1.1 times | 335 against 334, 84 against 84 | `make test` (`unit-ym_dec`) |
 | Same, dual issue | at most 1.1 times | 325 against 309, 88 against 84 | `make test` (`unit-ym_dec_dual`) |
 | Throughput condition with `budget_en` and a distant deadline, two cores and one core | same as without, at most 352 and 704 | 322 and 504 | `make test` (`top-throughput_budget`, `top-allout-throughput_budget`) |
+| Throughput condition with `soft_en` in APP mode, two cores and one core | at most 352 and 704 | 322 and 557 | `make test` (`top-throughput_soft`, `top-allout-throughput_soft`) |
+| Drain of a `soft_en` block from the grant to its last column, Zc 384, 208 and 2 (66, 44 and 50 columns) | at most the columns plus 9 | 75, 53 and 59, both schedules | `make test` (`unit-ym_dec`, `unit-ym_dec_dual`) |
+| Iteration of a `soft_en` block with early termination, which waits for the verdict | at most T_iter + T_SOFT_WAIT (56) | at most 51 cycles above T_iter; the gap from an iteration's last circulant to the next one's first is 57 at most (42 on average), against 10 for a plain block | `make test` (`unit-ym_dec`) |
+| Export buffer time per block, throughput condition | about 25 + 152 | 189 (3 to the first column in the unit testbench, 25 columns, 153 runs, 8 pipeline) | `make test` (`unit-ym_soft`) |
+| Completion latency of `soft_en` jobs against the specification's bound | never above | at most 455 of 1,031 cycles (`soft_cores_mixed`), 325 of 1,810 (`throughput_soft`) | `make test` (`top-soft_*`) |
 | Overload, 32 one-block transport blocks of one slot, about 1.5 times the time to the deadline at `max_iter` 12 | no deadline_miss, some blocks stopped, late with the budget off | 0 misses, 20 of 32 stopped in both builds; the last job late with the budget off | `make test` (`top-budget_overload_one_block`, `top-budget_overload_off`) |
 | Overload, five two-block transport blocks in one slot | no deadline_miss, some blocks stopped | 0 misses, 6 stopped (two cores) and 5 (one core) | `make test` (`top-budget_overload_multi`) |
 | Early start: TLAST-to-completion latency saved by one pre-iteration, slow stream, BG1 Zc 256 | at least one iteration (309 cycles) | 353 cycles (585 against 232) | `make test` (`top-early_start_latency`) |
 | Early start: same, BG2 Zc 176 | at least one iteration (219 cycles) | 263 cycles (441 against 178) | `make test` (`top-early_start_latency`) |
-| Top-level cases against the reference model, both builds | all pass | 79 cases, 157 runs (one case runs in the two-core build only); every run passed, the runs of the last design change case by case | `make test` |
-| Planted faults caught | 42, at most 2 waived | 40 killed, 2 waived | `make mutants` |
-| Line and branch coverage of the RTL, default build | 90% each | 98.1% lines, 95.2% branches | `make coverage` |
-| Cover points of the test plan | every bin hit or listed with a reason | 336 of 339 hit, 3 listed, 9 left out as unreachable | `make coverage` |
-| Formal properties at `Z_MAX` 16 | 6 | 6 proved by k-induction | `make formal` |
+| Top-level cases against the reference model, both builds | all pass | 97 cases, 193 runs (one case runs in the two-core build only) and 2 Verilator runs of the all-out build; every run passed | `make test` |
+| Planted faults caught | 50, at most 2 waived | 48 killed, 2 waived | `make mutants` |
+| Line and branch coverage of the RTL, default build and all-out build | 90% each in each build | 98.3% lines, 95.9% branches; all-out 96.6% lines, 93.3% branches | `make coverage` |
+| Cover points of the test plan, over both builds | every bin hit or listed with a reason | 358 of 361 hit, 3 listed, 9 left out as unreachable | `make coverage` |
+| Formal properties at `Z_MAX` 16 | 7 | 7 proved by k-induction | `make formal` |
 | HARQ protocol models | no error | no error | `make model` |
 | HARQ combine rate at 120-cycle latency | about 158 cycles per block (budget) | 182.4 | `make test` (`unit-ym_harq`) |
 | Soft-buffer fill and drain, E 9600 | about 310 cycles per block (budget) | 325 | `make test` (`unit-ym_ingress`) |
 | Error rate against double-precision layered BP at BLER 10%, BG1 Zc 384 rate 0.50, normalized min-sum (the mode for BG1) | at most 0.3 dB | 0.255 dB (offset 2: 0.185 dB) | `make bler` |
 | Error rate, BG2 Zc 64 rate 0.32, offset min-sum 2 (the mode for low-rate BG2) | at most 0.3 dB | 0.254 dB (normalized: 0.317 dB, a miss) | `make bler` |
-| Full-size synthesis, every unit at `Z_MAX` 384, worst setup slack at the slow corner | not negative | +9.8 ps (ym_front) to +1,035 ps, every unit met (ym_front, ym_out and the new ym_budget synthesized again for this release; ym_sched and ym_term, which gained the budget logic, hold figures from before it) | `make synth` |
-| Layout at `Z_MAX` 96: routed, no DRC, no negative setup (WC) or hold (BC) slack, equivalent | every block | 11 of 12 blocks pass; ym_sched routes and meets timing but its equivalence is not decided. ym_front, ym_out and ym_budget were laid out again for this release; the figures of ym_sched and ym_term are from before the budget logic | `make pnr PNR_BLOCKS=<block>` |
+| Full-size synthesis, every unit at `Z_MAX` 384, worst setup slack at the slow corner | not negative | +126.1 ps (ym_app) to +1,326.4 ps, every unit met; every unit changed since its last run synthesized again (ym_sched, ym_cnu, ym_app, the new ym_drain and ym_soft, ym_front, ym_rrec, ym_chbuf, ym_host_wr_arb) | `make synth` |
+| Layout at `Z_MAX` 96: routed, no DRC, no negative setup (WC) or hold (BC) slack, equivalent | every block | 14 of 14 blocks pass; ym_sched is proved with its tables as black boxes and each table checked at every address; every block changed since its last run laid out again | `make pnr PNR_BLOCKS=<block>` |
 | Reset of the two-core `Z_MAX` 96 netlist from X: every valid, ready, last and interrupt output known | pass | pass | `make resetx` |
-| `smoke_bg1` on the two-core `Z_MAX` 96 netlist, from a random start state and from X | pass | pass, pass | `make gls`, `make gls GLS_START=x` |
+| `smoke_bg1` on the two-core `Z_MAX` 96 netlist, from a random start state and from X | pass | not run on the present netlist (pass, pass on the netlist before the soft-output export) | `make gls`, `make gls GLS_START=x` |
 
 The per-unit synthesis and layout figures are in `syn/README.rst`. The error
 rate runs, their frame counts and the split of the loss into the algorithm's
@@ -127,28 +147,20 @@ release before the second core, whose model and HARQ unit are unchanged.
 
 ## Known issues
 
-- ym_sched routes and meets timing (setup +1,139.6 ps WC, hold +15.7 ps BC),
-  but its equivalence is not proved. eqcheck does not decide its base-graph
-  table read, and the open-tool proof that stands in for it
-  (`tools/eq_open.sh`) proved the RTL against the synthesized netlist once in
-  348 s but ran out of its budget in the flow run. The details are in
-  `syn/README.rst`.
 - The whole ym_top is neither synthesized at `Z_MAX` 384 nor laid out at
   `Z_MAX` 96 in one piece: its units are, one at a time, from the same
   constraints (`syn/README.rst`). A path across a unit boundary is timed
-  against two port budgets of a fifth of the period each. The issue and busy
-  gating of ym_dec is in no laid-out block and is checked only by the netlist
-  tests of ym_top. The synthesis of the whole two-core ym_top at `Z_MAX` 96
-  for the netlist tests estimates the clock missed by 149 ps, on the
-  64-bit descriptor address add of the fetch unit (`issue_r` to `araddr_r`),
-  while ym_front alone meets at `Z_MAX` 384 (+9.8 ps) and its layout at
-  `Z_MAX` 96 has +572.8 ps.
-- ym_sched and ym_term gained the budget logic (the iteration bound, the
-  deadline comparison and the stop) after their last synthesis and layout,
-  and neither has been synthesized or laid out again for this release. The
-  comparison is a registered carry-save tree with one 32-bit
-  carry-propagate add, about 1.1 ns at the slow corner against the 3.0 ns
-  period.
+  against two port budgets of a fifth of the period each, which does not hold
+  for the drain's path from ym_drain through ym_cnu into ym_app's read
+  selection (1.1 ns inside ym_cnu alone). The glue of ym_dec (14
+  assignments, the channel-read selection among them) is in no laid-out
+  block and is checked only by the netlist tests of ym_top. The synthesis of
+  the whole two-core ym_top at `Z_MAX` 96 for the netlist tests estimates
+  the clock met by 9 ps, and its timing report, which leaves fan-outs
+  unbuffered, misses by 417 ps in the write unit of ym_soft, where a queue
+  count drives a select of about 260 loads ahead of an adder. ym_soft alone
+  meets at `Z_MAX` 384 (+474.1 ps) and in its layout at `Z_MAX` 96
+  (+578.3 ps).
 - BG2 at Zc 2, 3, 5, 9 and 13 is not run through the subsystem: with a
   transport-block size that is a nonzero multiple of 8, as the descriptor
   requires, no BG2 block selects these sizes. They are left out of the
@@ -186,16 +198,14 @@ release before the second core, whose model and HARQ unit are unchanged.
 - Two mutants are waived as unobservable at the ports (`dv/mutants/waivers.tsv`).
 - Coverage counts no branch that ends in `return` (a Verilator limit), so
   the saturation branches of scaling, accumulation and the CNU are only
-  seen through the tests, and only the default build is measured. Verilator
-  does not build the all-out testbench (an internal error on a reference to
-  an enumeration constant of the channel buffer in the core cover points),
-  which the simulator runs.
+  seen through the tests. The Verilator runs start from all zeros, not from
+  the random state of the simulator's runs, and a coverage waiver needs to
+  match in one build only.
 - Three cover bins stay listed in the test plan with their reasons: a counter
   write in the cycle it steps, which only `unit-ym_front` makes, a
   register read address offered while a response waits, which the register
-  driver never does, and a register write response that waits 4 cycles or
-  more for BREADY, which the driver's random delays no longer reach since
-  the budget cases changed its draws.
+  driver never does, and a gap between drained columns, which only
+  `unit-ym_soft` makes.
 - The HARQ burst proof takes most of the time of `make formal`.
 - The iteration bound T_iter holds for every full iteration that follows a
   full iteration of the same block, which covers every iteration that a
@@ -217,3 +227,36 @@ release before the second core, whose model and HARQ unit are unchanged.
   cuts, so the soft-reset cases check it only as a lower bound.
   `ITER_CYCLES` is checked by the top-level testbench only for its reset
   value, its upper bits and core 1 reading 0 with one core.
+- Every extension circulant of both base graphs has shift 0, so the drain
+  passes extension columns at rotation 0 and no stimulus could show a wrong
+  rotation. A simulation assertion in ym_drain checks the shifts of the
+  tables.
+- T_TAIL_SOFT includes the drain, as the architecture asks, although a
+  block's end time never waits for it, so a `soft_en` block under the budget
+  can stop up to 75 cycles earlier than it needs to. T_SOFT_WAIT (56) is 5
+  cycles above the longest verdict wait measured (an iteration that ends on
+  a core row, followed by the 22-column CRC); no longer wait is known, but
+  none is proved impossible.
+- A drain waits for its block's channel-buffer side to be complete, also
+  when it drains no extension column, so a block that passed in a
+  pre-iteration holds its core until its load ends.
+- With one core the throughput condition with `soft_en` takes 557 cycles
+  per block against 504 without it, because the core starts its next block
+  only after the drain (25 columns plus 10 cycles) and the wait for the
+  export unit. The target of 704 is met, and two cores measure 322 either
+  way.
+- The soft completion bound assumes that no soft block older than the one
+  before the job's last block is still being read out, and the testbench
+  does not check that assumption. The measured latencies are 20 to 44
+  percent of the bound, so the check would miss a moderate slowdown. The
+  data of a soft burst answered with an error response is not compared.
+- The soft-order queue fills only in the one-core build, so no case holds
+  a dispatch of the two-core build on it.
+- The table modules of ym_sched are checked at netlist level only for the
+  dual-issue build that is laid out, and keeping them apart costs about
+  2,200 cells (16 percent) of the block.
+- The write side of ym_soft (`ym_soft_wr`) repeats the structure of
+  ym_out's (`ym_out_wr`): the W register file with its strobes, the order of
+  write responses and the outcome records, about 150 lines in several runs.
+  The two are not yet one shared module, so a fix in one must be made in the
+  other too.
