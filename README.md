@@ -136,7 +136,7 @@ simulation and equivalence tools are in `tools/` (see `tools/README.rst`).
 | Full-size synthesis, every unit at `Z_MAX` 384, worst setup slack at the slow corner | not negative | +126.1 ps (ym_app) to +1,326.4 ps, every unit met; every unit changed since its last run synthesized again (ym_sched, ym_cnu, ym_app, the new ym_drain and ym_soft, ym_front, ym_rrec, ym_chbuf, ym_host_wr_arb) | `make synth` |
 | Layout at `Z_MAX` 96: routed, no DRC, no negative setup (WC) or hold (BC) slack, equivalent | every block | 14 of 14 blocks pass; ym_sched is proved with its tables as black boxes and each table checked at every address; every block changed since its last run laid out again | `make pnr PNR_BLOCKS=<block>` |
 | Reset of the two-core `Z_MAX` 96 netlist from X: every valid, ready, last and interrupt output known | pass | pass | `make resetx` |
-| `smoke_bg1` on the two-core `Z_MAX` 96 netlist, from a random start state and from X | pass | not run on the present netlist (pass, pass on the netlist before the soft-output export) | `make gls`, `make gls GLS_START=x` |
+| `smoke_bg1` on the two-core `Z_MAX` 96 netlist, from a random start state and from X | pass | pass, pass | `make gls`, `make gls GLS_START=x` |
 
 The per-unit synthesis and layout figures are in `syn/README.rst`. The error
 rate runs, their frame counts and the split of the loss into the algorithm's
