@@ -1278,8 +1278,8 @@ keeps ``CONTROL.ENABLE``, the ring bases and sizes, ``IRQ_ENABLE``,
 ``IRQ_STATUS``, every counter, ``TIME`` (which keeps counting) and
 ``BUDGET_RESERVE``, and it clears the waiting count of every slot.
 
-Jobs in flight at a soft reset get no completion and no further output or
-HARQ writes. A HARQ buffer whose write-back was cut between write 2 and
+Jobs in flight at a soft reset get no completion and no further output,
+soft-output or HARQ writes, and their soft output may be partly written. A HARQ buffer whose write-back was cut between write 2 and
 write 6 keeps the state UPDATING, so its next use flushes. A job whose
 write 6 was already issued leaves its buffer VALID with its transmission
 combined in, although the job gets no completion. After a soft reset you
@@ -1322,7 +1322,7 @@ Concurrent requests
      - The second waits, header read included, until the first's last HARQ write has its response.
    * - ``DESC_PROD`` (or any) write during a soft reset
      - Held off until the soft reset has ended, then applied, so it lands on the cleared indices.
-   * - Soft reset while a HARQ or output write burst is in flight
+   * - Soft reset while a HARQ, output or soft-output write burst is in flight
      - The burst completes, because its data was held before its address.
    * - Soft reset during a packet
      - TREADY is low until the clear, then the rest of the packet is dropped up to TLAST.
