@@ -82,7 +82,7 @@ def main():
     # Draw half the lines from control logic with shuf, unless told otherwise
     table = Path(args.table)
     rows = table.read_text().splitlines() if table.exists() else ["id\tfile\tline\tkind\told\tnew\ttest"]
-    next_id = len(rows)
+    next_id = 1 + max((int(row.split("\t")[0][1:]) for row in rows[1:] if row.strip()), default=0)
     drawn = []
     control = (args.count + 1) // 2 if args.control is None else args.control
     for kind, count in (("control", control), ("data", args.count - control)):
