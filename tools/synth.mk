@@ -8,9 +8,11 @@ SYN_CONFIG ?= syn/config.mk
 SYN_THREADS ?= $(shell nproc)
 
 # Full-size synthesis of each unit in turn, because ym_top at Z_MAX 384 does not fit
-# the memory of a shared build machine; SYN_TOPS=ym_top synthesizes the whole top
+# the memory of a shared build machine; SYN_TOPS=ym_top synthesizes the whole top.
+# One whole decoder core (ym_dec, about 9 GB) times the paths between its units.
 SYN_UNITS := ym_sched ym_shift ym_cnu ym_app ym_term ym_crc_wide \
-  ym_front ym_ingress ym_rrec ym_harq ym_chbuf ym_out ym_budget ym_soft ym_drain
+  ym_front ym_ingress ym_rrec ym_harq ym_chbuf ym_out ym_budget ym_soft ym_drain ym_dec \
+  ym_enc_front ym_enc_in ym_enc_core ym_enc_rm ym_enc_out ym_host_rd_arb ym_host_wr_arb
 SYN_TOPS ?= $(SYN_UNITS)
 SYN_Z_MAX ?= 384
 SYN_PARAMS ?=
@@ -23,12 +25,19 @@ SYN_UNIT_PARAMS_ym_chbuf := Z_MAX=$(SYN_Z_MAX) DEC_CORES=2
 SYN_UNIT_PARAMS_ym_out := Z_MAX=$(SYN_Z_MAX) DEC_CORES=2
 SYN_UNIT_PARAMS_ym_budget := DEC_CORES=2
 SYN_UNIT_PARAMS_ym_soft := Z_MAX=$(SYN_Z_MAX) DEC_CORES=2
+SYN_UNIT_PARAMS_ym_dec := Z_MAX=$(SYN_Z_MAX) DUAL_ISSUE=1
+SYN_UNIT_PARAMS_ym_enc_out :=
+SYN_UNIT_PARAMS_ym_host_rd_arb :=
+# Host write sources of ym_top: output, completions, soft output, encoder output and completions
+HOST_WR_PARAMS := SOURCES=5 SOURCE_IDS='{1,2,3,6,7}
+SYN_UNIT_PARAMS_ym_host_wr_arb := $(HOST_WR_PARAMS)
 syn_params = $(if $(filter undefined,$(origin SYN_UNIT_PARAMS_$(1))),Z_MAX=$(SYN_Z_MAX),$(SYN_UNIT_PARAMS_$(1))) $(SYN_PARAMS)
 
 # Layout at the reduced size one unit at a time, the decoder's units apart and
-# the host write arbiter as the top level's own logic
+# the two host arbiters as the top level's own logic
 PNR_BLOCKS ?= ym_front ym_ingress ym_rrec ym_harq ym_chbuf ym_sched ym_app ym_cnu ym_term ym_out \
-  ym_host_wr_arb ym_budget ym_soft ym_drain
+  ym_host_wr_arb ym_budget ym_soft ym_drain ym_enc_front ym_enc_in ym_enc_core ym_enc_rm ym_enc_out \
+  ym_host_rd_arb
 PNR_Z_MAX ?= 96
 PNR_PARAMS ?=
 
@@ -40,7 +49,9 @@ PNR_BLOCK_PARAMS_ym_chbuf = Z_MAX=$(PNR_Z_MAX) DEC_CORES=2
 PNR_BLOCK_PARAMS_ym_out = Z_MAX=$(PNR_Z_MAX) DEC_CORES=2
 PNR_BLOCK_PARAMS_ym_budget = DEC_CORES=2
 PNR_BLOCK_PARAMS_ym_soft = Z_MAX=$(PNR_Z_MAX) DEC_CORES=2
-PNR_BLOCK_PARAMS_ym_host_wr_arb =
+PNR_BLOCK_PARAMS_ym_host_wr_arb = $(HOST_WR_PARAMS)
+PNR_BLOCK_PARAMS_ym_host_rd_arb =
+PNR_BLOCK_PARAMS_ym_enc_out =
 pnr_params = $(if $(filter undefined,$(origin PNR_BLOCK_PARAMS_$(1))),Z_MAX=$(PNR_Z_MAX),$(PNR_BLOCK_PARAMS_$(1))) $(PNR_PARAMS)
 PNR_TIMEOUT ?= 7200
 EQ_TIMEOUT ?= 3600
@@ -185,10 +196,12 @@ RESETX_DIR = $(SYN_BUILD)/pnr/ym_top_z$(PNR_Z_MAX)
 TOP_NETLIST = $(RESETX_DIR)/synth/ym_top.v
 NETLIST_SOURCES := $(shell grep -v '^\s*\(#\|//\|$$\)' $(SYN_FILELIST)) $(SYN_SDC) tools/synth.tcl
 
+# The netlist takes the time of its source copy, so that an edit made during the run
+# is seen as newer and synthesized again.
 $(TOP_NETLIST): $(NETLIST_SOURCES)
 	@rm -f $(RESETX_DIR)/synth.status
 	@$(SYN_MAKE) pnr-synth PNR_TOP=ym_top PNR_DIR=$(RESETX_DIR) && echo pass > $(RESETX_DIR)/synth.status \
-	  || { rm -f $@; exit 1; }
+	  && touch -r $(RESETX_DIR)/synth/sources.sha256 $@ || { rm -f $@; exit 1; }
 
 # List the cell models, macro models, packages and netlist that a netlist test compiles:
 # $(call netlist_files,NETLIST)
