@@ -2,52 +2,27 @@
 
 module ym_host_wr_arb
   import ym_pkg::*;
-(
+#(
+  parameter int unsigned SOURCES = 3,
+  parameter logic [AXI_ID_W-1:0] SOURCE_IDS [SOURCES] = '{HOST_ID_OUT, HOST_ID_CMPL, HOST_ID_SOFT}
+) (
   input  logic i_clk,
   input  logic i_rst_n,
-  input  logic i_srst_quiesce,
+  input  logic [SOURCES-1:0] i_block,
 
-  // Requester 0: decoded output
-  input  logic i_out_awvalid,
-  output logic o_out_awready,
-  input  logic [AXI_ADDR_W-1:0] i_out_awaddr,
-  input  logic [AXI_LEN_W-1:0] i_out_awlen,
-  input  logic i_out_wvalid,
-  output logic o_out_wready,
-  input  logic [AXI_DATA_W-1:0] i_out_wdata,
-  input  logic [AXI_STRB_W-1:0] i_out_wstrb,
-  input  logic i_out_wlast,
-  output logic o_out_bvalid,
-  input  logic i_out_bready,
-  output logic [1:0] o_out_bresp,
-
-  // Requester 1: completion entries
-  input  logic i_cmpl_awvalid,
-  output logic o_cmpl_awready,
-  input  logic [AXI_ADDR_W-1:0] i_cmpl_awaddr,
-  input  logic [AXI_LEN_W-1:0] i_cmpl_awlen,
-  input  logic i_cmpl_wvalid,
-  output logic o_cmpl_wready,
-  input  logic [AXI_DATA_W-1:0] i_cmpl_wdata,
-  input  logic [AXI_STRB_W-1:0] i_cmpl_wstrb,
-  input  logic i_cmpl_wlast,
-  output logic o_cmpl_bvalid,
-  input  logic i_cmpl_bready,
-  output logic [1:0] o_cmpl_bresp,
-
-  // Requester 2: soft output
-  input  logic i_soft_awvalid,
-  output logic o_soft_awready,
-  input  logic [AXI_ADDR_W-1:0] i_soft_awaddr,
-  input  logic [AXI_LEN_W-1:0] i_soft_awlen,
-  input  logic i_soft_wvalid,
-  output logic o_soft_wready,
-  input  logic [AXI_DATA_W-1:0] i_soft_wdata,
-  input  logic [AXI_STRB_W-1:0] i_soft_wstrb,
-  input  logic i_soft_wlast,
-  output logic o_soft_bvalid,
-  input  logic i_soft_bready,
-  output logic [1:0] o_soft_bresp,
+  // Sources
+  input  logic [SOURCES-1:0] i_awvalid,
+  output logic [SOURCES-1:0] o_awready,
+  input  logic [AXI_ADDR_W-1:0] i_awaddr [SOURCES],
+  input  logic [AXI_LEN_W-1:0] i_awlen [SOURCES],
+  input  logic [SOURCES-1:0] i_wvalid,
+  output logic [SOURCES-1:0] o_wready,
+  input  logic [AXI_DATA_W-1:0] i_wdata [SOURCES],
+  input  logic [AXI_STRB_W-1:0] i_wstrb [SOURCES],
+  input  logic [SOURCES-1:0] i_wlast,
+  output logic [SOURCES-1:0] o_bvalid,
+  input  logic [SOURCES-1:0] i_bready,
+  output logic [1:0] o_bresp [SOURCES],
 
   // Host master write channels
   output logic o_m_axi_host_awvalid,
@@ -70,72 +45,53 @@ module ym_host_wr_arb
   input  logic [1:0] i_m_axi_host_bresp
 );
 
+  localparam int unsigned SOURCE_W = (SOURCES > 1) ? $clog2(SOURCES) : 1;
   localparam int unsigned ORDER_DEPTH = 4;
   localparam int unsigned W_W = AXI_DATA_W + AXI_STRB_W + 1;
-  localparam int unsigned SOURCES = 3;
-  localparam logic [1:0] SRC_OUT = 2'd0;
-  localparam logic [1:0] SRC_CMPL = 2'd1;
-  localparam logic [1:0] SRC_SOFT = 2'd2;
 
   // Round-robin grant of whole bursts
   logic aw_valid_r;
   logic [AXI_ID_W-1:0] aw_id_r;
   logic [AXI_ADDR_W-1:0] aw_addr_r;
   logic [AXI_LEN_W-1:0] aw_len_r;
-  logic [1:0] last_grant_r;
+  logic [SOURCE_W-1:0] last_grant_r;
   logic aw_free;
   logic order_ready;
   logic [SOURCES-1:0] request;
+  logic [SOURCES-1:0] after_last;
+  logic [SOURCES-1:0] request_after;
+  logic [SOURCES-1:0] pick_from;
   logic [SOURCES-1:0] grant;
   logic grant_any;
-  logic [1:0] grant_source;
+  logic [SOURCE_W-1:0] grant_source;
 
-  assign request = {i_soft_awvalid, i_cmpl_awvalid, i_out_awvalid};
-
-  // Grant nothing in the quiesce phase of a soft reset, because no new burst may start on the
-  // master then. A request left waiting is dropped when its requester is cleared.
-  assign aw_free = (!aw_valid_r || i_m_axi_host_awready) && order_ready && i_rst_n && !i_srst_quiesce;
+  // A blocked source gets no new burst. Its request may be left waiting, and is dropped when
+  // the source is cleared.
+  assign request = i_awvalid & ~i_block;
+  assign aw_free = (!aw_valid_r || i_m_axi_host_awready) && order_ready && i_rst_n;
 
   // Give the first priority to the source after the last one granted
   always_comb begin
-    grant = '0;
-    if (aw_free) begin
-      case (last_grant_r)
-        SRC_OUT: begin
-          if (request[SRC_CMPL]) grant[SRC_CMPL] = 1'b1;
-          else if (request[SRC_SOFT]) grant[SRC_SOFT] = 1'b1;
-          else if (request[SRC_OUT]) grant[SRC_OUT] = 1'b1;
-        end
-        SRC_CMPL: begin
-          if (request[SRC_SOFT]) grant[SRC_SOFT] = 1'b1;
-          else if (request[SRC_OUT]) grant[SRC_OUT] = 1'b1;
-          else if (request[SRC_CMPL]) grant[SRC_CMPL] = 1'b1;
-        end
-        default: begin
-          if (request[SRC_OUT]) grant[SRC_OUT] = 1'b1;
-          else if (request[SRC_CMPL]) grant[SRC_CMPL] = 1'b1;
-          else if (request[SRC_SOFT]) grant[SRC_SOFT] = 1'b1;
-        end
-      endcase
-    end
+    for (int k = 0; k < SOURCES; k++) after_last[k] = (k > int'(last_grant_r));
   end
 
+  assign request_after = request & after_last;
+  assign pick_from = (request_after != '0) ? request_after : request;
+  assign grant = aw_free ? (pick_from & (~pick_from + 1'b1)) : '0;
   assign grant_any = |grant;
+  assign o_awready = grant;
 
   always_comb begin
-    grant_source = SRC_OUT;
-    if (grant[SRC_CMPL]) grant_source = SRC_CMPL;
-    if (grant[SRC_SOFT]) grant_source = SRC_SOFT;
+    grant_source = '0;
+    for (int k = 0; k < SOURCES; k++) begin
+      if (grant[k]) grant_source = SOURCE_W'(k);
+    end
   end
-
-  assign o_out_awready = grant[SRC_OUT];
-  assign o_cmpl_awready = grant[SRC_CMPL];
-  assign o_soft_awready = grant[SRC_SOFT];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       aw_valid_r <= 1'b0;
-      last_grant_r <= SRC_OUT;
+      last_grant_r <= '0;
     end else begin
       if (grant_any) begin
         aw_valid_r <= 1'b1;
@@ -147,18 +103,12 @@ module ym_host_wr_arb
   end
 
   always_ff @(posedge i_clk) begin
-    if (grant[SRC_CMPL]) begin
-      aw_id_r <= HOST_ID_CMPL;
-      aw_addr_r <= i_cmpl_awaddr;
-      aw_len_r <= i_cmpl_awlen;
-    end else if (grant[SRC_SOFT]) begin
-      aw_id_r <= HOST_ID_SOFT;
-      aw_addr_r <= i_soft_awaddr;
-      aw_len_r <= i_soft_awlen;
-    end else if (grant[SRC_OUT]) begin
-      aw_id_r <= HOST_ID_OUT;
-      aw_addr_r <= i_out_awaddr;
-      aw_len_r <= i_out_awlen;
+    for (int k = 0; k < SOURCES; k++) begin
+      if (grant[k]) begin
+        aw_id_r <= SOURCE_IDS[k];
+        aw_addr_r <= i_awaddr[k];
+        aw_len_r <= i_awlen[k];
+      end
     end
   end
 
@@ -173,12 +123,12 @@ module ym_host_wr_arb
 
   // Write data in grant order
   logic order_valid;
-  logic [1:0] order_head;
+  logic [SOURCE_W-1:0] order_head;
   logic order_pop;
   logic [$clog2(ORDER_DEPTH+1)-1:0] order_count;
 
   ym_fifo #(
-    .WIDTH(2),
+    .WIDTH(SOURCE_W),
     .DEPTH(ORDER_DEPTH)
   ) u_order (
     .i_clk(i_clk),
@@ -204,28 +154,17 @@ module ym_host_wr_arb
   always_comb begin
     w_turn = '0;
     w_in_valid = 1'b0;
-    w_in = {i_out_wdata, i_out_wstrb, i_out_wlast};
-    case (order_head)
-      SRC_CMPL: begin
-        w_turn[SRC_CMPL] = order_valid;
-        w_in_valid = order_valid && i_cmpl_wvalid;
-        w_in = {i_cmpl_wdata, i_cmpl_wstrb, i_cmpl_wlast};
+    w_in = {i_wdata[0], i_wstrb[0], i_wlast[0]};
+    for (int k = 0; k < SOURCES; k++) begin
+      if (order_head == SOURCE_W'(k)) begin
+        w_turn[k] = order_valid;
+        w_in_valid = order_valid && i_wvalid[k];
+        w_in = {i_wdata[k], i_wstrb[k], i_wlast[k]};
       end
-      SRC_SOFT: begin
-        w_turn[SRC_SOFT] = order_valid;
-        w_in_valid = order_valid && i_soft_wvalid;
-        w_in = {i_soft_wdata, i_soft_wstrb, i_soft_wlast};
-      end
-      default: begin
-        w_turn[SRC_OUT] = order_valid;
-        w_in_valid = order_valid && i_out_wvalid;
-      end
-    endcase
+    end
   end
 
-  assign o_out_wready = w_turn[SRC_OUT] && w_in_ready;
-  assign o_cmpl_wready = w_turn[SRC_CMPL] && w_in_ready;
-  assign o_soft_wready = w_turn[SRC_SOFT] && w_in_ready;
+  assign o_wready = w_in_ready ? w_turn : '0;
   assign order_pop = w_in_valid && w_in_ready && w_in[0];
 
   ym_skid #(
@@ -247,25 +186,33 @@ module ym_host_wr_arb
   // Qualify the last flag, whose skid register has no reset
   assign o_m_axi_host_wlast = o_m_axi_host_wvalid && w_out_last;
 
-  // Responses by ID; an unknown ID goes to the output unit
-  logic b_to_cmpl;
-  logic b_to_soft;
-  logic b_to_out;
-  logic b_ready;
+  // Route responses by ID; an unknown ID goes to source 0
+  logic [SOURCES-1:0] b_match;
+  logic [SOURCES-1:0] b_route;
 
-  assign b_to_cmpl = (i_m_axi_host_bid == HOST_ID_CMPL);
-  assign b_to_soft = (i_m_axi_host_bid == HOST_ID_SOFT);
-  assign b_to_out = !b_to_cmpl && !b_to_soft;
-  assign o_out_bvalid = i_m_axi_host_bvalid && b_to_out;
-  assign o_cmpl_bvalid = i_m_axi_host_bvalid && b_to_cmpl;
-  assign o_soft_bvalid = i_m_axi_host_bvalid && b_to_soft;
-  assign o_out_bresp = i_m_axi_host_bresp;
-  assign o_cmpl_bresp = i_m_axi_host_bresp;
-  assign o_soft_bresp = i_m_axi_host_bresp;
-  assign b_ready = (b_to_cmpl && i_cmpl_bready) || (b_to_soft && i_soft_bready) || (b_to_out && i_out_bready);
-  assign o_m_axi_host_bready = i_rst_n && (!i_m_axi_host_bvalid || b_ready);
+  always_comb begin
+    for (int k = 0; k < SOURCES; k++) b_match[k] = (i_m_axi_host_bid == SOURCE_IDS[k]);
+    b_route = b_match;
+    if (b_match == '0) b_route[0] = 1'b1;
+  end
+
+  assign o_bvalid = i_m_axi_host_bvalid ? b_route : '0;
+  assign o_m_axi_host_bready = i_rst_n && (!i_m_axi_host_bvalid || ((b_route & i_bready) != '0));
+
+  always_comb begin
+    for (int k = 0; k < SOURCES; k++) o_bresp[k] = i_m_axi_host_bresp;
+  end
 
 `ifndef SYNTHESIS
+  initial begin
+    for (int k = 0; k < SOURCES; k++) begin
+      for (int j = 0; j < k; j++) begin
+        if (SOURCE_IDS[j] == SOURCE_IDS[k])
+          $error("sources %0d and %0d share AXI ID %0d", j, k, SOURCE_IDS[k]);
+      end
+    end
+  end
+
   a_aw_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_m_axi_host_awvalid && !i_m_axi_host_awready |=>
@@ -295,42 +242,30 @@ module ym_host_wr_arb
   a_order_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) order_count <= $bits(order_count)'(ORDER_DEPTH));
   a_bid_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_m_axi_host_bvalid |-> (i_m_axi_host_bid == HOST_ID_OUT)
-                            || (i_m_axi_host_bid == HOST_ID_CMPL) || (i_m_axi_host_bid == HOST_ID_SOFT));
-  // A request is withdrawn only by the clear, the last cycle of a soft reset's quiesce phase
-  a_req_out_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_out_awvalid && !o_out_awready |=> ($past(
-      i_srst_quiesce
-  ) && !i_srst_quiesce) || (i_out_awvalid && $stable(
-      i_out_awaddr
-  )));
-  a_req_cmpl_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmpl_awvalid && !o_cmpl_awready |=> ($past(
-      i_srst_quiesce
-  ) && !i_srst_quiesce) || (i_cmpl_awvalid && $stable(
-      i_cmpl_awaddr
-  )));
-  a_req_soft_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_soft_awvalid && !o_soft_awready |=> ($past(
-      i_srst_quiesce
-  ) && !i_srst_quiesce) || (i_soft_awvalid && $stable(
-      i_soft_awaddr
-  )));
-  a_no_grant_in_quiesce :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_srst_quiesce |-> grant == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_m_axi_host_bvalid |-> b_match != '0);
 
-  // A source asks for a burst only when it holds every beat, so once the first beat of a granted
-  // burst is offered, its data never pauses before the last beat
-  a_out_burst_unbroken :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    w_turn[SRC_OUT] && i_out_wvalid && !(o_out_wready && i_out_wlast) |=> i_out_wvalid);
-  a_cmpl_burst_unbroken :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    w_turn[SRC_CMPL] && i_cmpl_wvalid && !(o_cmpl_wready && i_cmpl_wlast) |=> i_cmpl_wvalid);
-  a_soft_burst_unbroken :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    w_turn[SRC_SOFT] && i_soft_wvalid && !(o_soft_wready && i_soft_wlast) |=> i_soft_wvalid);
+  for (genvar k = 0; k < SOURCES; k++) begin : g_source_checks
+    logic [AXI_ADDR_W+AXI_LEN_W-1:0] req;
+
+    // Copy the request out of its array, because the linter cannot take $stable of an element
+    assign req = {i_awaddr[k], i_awlen[k]};
+
+    // A request is withdrawn only after a cycle in which its source was blocked
+    a_req_stable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_awvalid[k] && !o_awready[k] |=> $past(
+        i_block[k]
+    ) || (i_awvalid[k] && $stable(
+        req
+    )));
+    a_no_grant_blocked :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_block[k] |-> !o_awready[k]);
+
+    // A source asks for a burst only when it holds every beat, so once the first beat of a
+    // granted burst is offered, its data never pauses before the last beat
+    a_burst_unbroken :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      w_turn[k] && i_wvalid[k] && !(o_wready[k] && i_wlast[k]) |=> i_wvalid[k]);
+  end
 `endif
 
 endmodule

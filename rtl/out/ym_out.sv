@@ -345,9 +345,11 @@ module ym_out
     .o_ok(crc_ok)
   );
 
-  // Buffer and write out
-  ym_out_wr #(
-    .BUF_DEPTH(64)
+  // Stage two full bursts and write out
+  ym_wr_run #(
+    .STAGE_DEPTH(2 * AXI_MAX_BURST),
+    .BEATS_W(16),
+    .HAS_CHECK(1'b1)
   ) u_wr (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
@@ -363,10 +365,10 @@ module ym_out
     .i_rec_skip(tb_desc_err),
     .i_beat_valid(beat_valid),
     .o_beat_ready(beat_ready),
-    .i_beat(beat_wire),
+    .i_beat_data(beat_wire),
     .i_beat_last(beat_last),
-    .i_crc_valid(crc_valid),
-    .i_crc_ok(crc_ok),
+    .i_check_valid(crc_valid),
+    .i_check_ok(crc_ok),
     .o_awvalid(o_out_awvalid),
     .i_awready(i_out_awready),
     .o_awaddr(o_out_awaddr),

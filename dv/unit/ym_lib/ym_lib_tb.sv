@@ -163,13 +163,14 @@ module ym_lib_tb;
     end
   end
 
-  // Host write arbiter with three sources. Each source holds every beat of a burst it asks for,
-  // so its data runs without a pause from the first beat to the last.
-  localparam int unsigned SOURCES = 3;
+  // Host write arbiter with five sources and the AXI IDs of the encoder's two. Each source holds
+  // every beat of a burst it asks for, so its data runs without a pause from the first beat to the last.
+  localparam int unsigned SOURCES = 5;
   localparam int unsigned SRC_PENDING = 6;
   localparam int unsigned ARB_CYCLES = 8000;
+  localparam logic [AXI_ID_W-1:0] SRC_IDS[SOURCES] = '{4'd1, 4'd2, 4'd3, 4'd6, 4'd7};
 
-  logic srst_quiesce;
+  logic [SOURCES-1:0] src_block;
   logic [SOURCES-1:0] src_awvalid;
   logic [SOURCES-1:0] src_awready;
   logic [AXI_ADDR_W-1:0] src_awaddr[SOURCES];
@@ -202,46 +203,25 @@ module ym_lib_tb;
   logic [AXI_ID_W-1:0] m_bid;
   logic [1:0] m_bresp;
 
-  ym_host_wr_arb u_arb (
+  ym_host_wr_arb #(
+    .SOURCES(SOURCES),
+    .SOURCE_IDS(SRC_IDS)
+  ) u_arb (
     .i_clk(clk),
     .i_rst_n(rst_n),
-    .i_srst_quiesce(srst_quiesce),
-    .i_out_awvalid(src_awvalid[0]),
-    .o_out_awready(src_awready[0]),
-    .i_out_awaddr(src_awaddr[0]),
-    .i_out_awlen(src_awlen[0]),
-    .i_out_wvalid(src_wvalid[0]),
-    .o_out_wready(src_wready[0]),
-    .i_out_wdata(src_wdata[0]),
-    .i_out_wstrb(src_wstrb[0]),
-    .i_out_wlast(src_wlast[0]),
-    .o_out_bvalid(src_bvalid[0]),
-    .i_out_bready(src_bready[0]),
-    .o_out_bresp(src_bresp[0]),
-    .i_cmpl_awvalid(src_awvalid[1]),
-    .o_cmpl_awready(src_awready[1]),
-    .i_cmpl_awaddr(src_awaddr[1]),
-    .i_cmpl_awlen(src_awlen[1]),
-    .i_cmpl_wvalid(src_wvalid[1]),
-    .o_cmpl_wready(src_wready[1]),
-    .i_cmpl_wdata(src_wdata[1]),
-    .i_cmpl_wstrb(src_wstrb[1]),
-    .i_cmpl_wlast(src_wlast[1]),
-    .o_cmpl_bvalid(src_bvalid[1]),
-    .i_cmpl_bready(src_bready[1]),
-    .o_cmpl_bresp(src_bresp[1]),
-    .i_soft_awvalid(src_awvalid[2]),
-    .o_soft_awready(src_awready[2]),
-    .i_soft_awaddr(src_awaddr[2]),
-    .i_soft_awlen(src_awlen[2]),
-    .i_soft_wvalid(src_wvalid[2]),
-    .o_soft_wready(src_wready[2]),
-    .i_soft_wdata(src_wdata[2]),
-    .i_soft_wstrb(src_wstrb[2]),
-    .i_soft_wlast(src_wlast[2]),
-    .o_soft_bvalid(src_bvalid[2]),
-    .i_soft_bready(src_bready[2]),
-    .o_soft_bresp(src_bresp[2]),
+    .i_block(src_block),
+    .i_awvalid(src_awvalid),
+    .o_awready(src_awready),
+    .i_awaddr(src_awaddr),
+    .i_awlen(src_awlen),
+    .i_wvalid(src_wvalid),
+    .o_wready(src_wready),
+    .i_wdata(src_wdata),
+    .i_wstrb(src_wstrb),
+    .i_wlast(src_wlast),
+    .o_bvalid(src_bvalid),
+    .i_bready(src_bready),
+    .o_bresp(src_bresp),
     .o_m_axi_host_awvalid(m_awvalid),
     .i_m_axi_host_awready(m_awready),
     .o_m_axi_host_awid(m_awid),
@@ -269,27 +249,29 @@ module ym_lib_tb;
     logic [AXI_ADDR_W-1:0] addr;
   } burst_t;
 
-  // Source-side state: bursts asked for, beats sent, responses taken
+  // Source-side state: bursts asked for and not dropped, beats sent, responses taken
   int req_pct = 50;
   int bp_pct = 20;
   bit arb_run = 1'b0;
+  bit withdraw_blocked = 1'b0;
   int src_made[SOURCES];
   int src_granted[SOURCES];
+  int src_withdrawn[SOURCES];
   int src_beats_sent[SOURCES];
   int src_beat[SOURCES];
   int src_resp[SOURCES];
   burst_t src_q[SOURCES][$];
   logic [1:0] resp_expect[SOURCES][$];
   int grants[SOURCES];
+  int blocked_grants = 0;
   int waits[SOURCES][SOURCES];
   int full_rotations = 0;
 
-  function automatic logic [AXI_ID_W-1:0] source_id(input int source);
-    case (source)
-      0: return HOST_ID_OUT;
-      1: return HOST_ID_CMPL;
-      default: return HOST_ID_SOFT;
-    endcase
+  function automatic int source_of(input logic [AXI_ID_W-1:0] id);
+    for (int k = 0; k < SOURCES; k++) begin
+      if (SRC_IDS[k] == id) return k;
+    end
+    return -1;
   endfunction
 
   function automatic logic [AXI_DATA_W-1:0] beat_data(input int source, input int index, input int beat);
@@ -308,7 +290,7 @@ module ym_lib_tb;
     return $urandom_range(99) < pct;
   endfunction
 
-  // Source models
+  // Source models. A blocked source keeps its request waiting, or drops it as its clear would.
   always @(posedge clk) begin
     if (!rst_n) begin
       src_awvalid <= '0;
@@ -316,6 +298,7 @@ module ym_lib_tb;
       for (int k = 0; k < SOURCES; k++) begin
         src_made[k] = 0;
         src_granted[k] = 0;
+        src_withdrawn[k] = 0;
         src_beat[k] = 0;
         src_resp[k] = 0;
         src_q[k].delete();
@@ -326,6 +309,11 @@ module ym_lib_tb;
         // Ask for a new burst once the last one is granted
         if (src_awvalid[k] && src_awready[k]) begin
           src_granted[k]++;
+          src_awvalid[k] <= 1'b0;
+        end else if (src_awvalid[k] && src_block[k] && withdraw_blocked) begin
+          void'(src_q[k].pop_back());
+          src_made[k]--;
+          src_withdrawn[k]++;
           src_awvalid[k] <= 1'b0;
         end else if (!src_awvalid[k] && arb_run && src_q[k].size() < SRC_PENDING && chance(req_pct)) begin
           burst_t b;
@@ -340,7 +328,7 @@ module ym_lib_tb;
           src_awlen[k] <= AXI_LEN_W'(b.len - 1);
         end
 
-        // Send the beats of the asked bursts in order
+        // Send the beats of the granted bursts in order
         if (src_wvalid[k] && src_wready[k]) begin
           src_beats_sent[k]++;
           if (src_wlast[k]) begin
@@ -370,13 +358,16 @@ module ym_lib_tb;
     end
   end
 
+  // Offer the beats of granted bursts only; a burst still asked for is the last in its queue
   always_comb begin
     for (int k = 0; k < SOURCES; k++) begin
-      src_wvalid[k] = rst_n && src_q[k].size() != 0;
+      int granted;
+      granted = src_q[k].size() - int'(src_awvalid[k]);
+      src_wvalid[k] = rst_n && granted > 0;
       src_wdata[k] = '0;
       src_wstrb[k] = '1;
       src_wlast[k] = 1'b0;
-      if (src_q[k].size() != 0) begin
+      if (granted > 0) begin
         src_wdata[k] = beat_data(k, src_q[k][0].index, src_beat[k]);
         src_wstrb[k] = beat_strobes(k, src_q[k][0].index);
         src_wlast[k] = (src_beat[k] == src_q[k][0].len - 1);
@@ -384,36 +375,44 @@ module ym_lib_tb;
     end
   end
 
-  // Round robin: while a source waits, every other source is granted at most once
+  // Round robin: while an unblocked source waits, every other source is granted at most once
   always @(posedge clk) begin
     if (!rst_n) begin
       for (int t = 0; t < SOURCES; t++) begin
         grants[t] = 0;
         for (int k = 0; k < SOURCES; k++) waits[t][k] = 0;
       end
-    end else if ((src_awvalid & src_awready) != '0) begin
-      if (!$onehot(src_awvalid & src_awready)) begin
-        $error("several grants in one cycle: %b", src_awvalid & src_awready);
-        errors++;
-      end
-      if (srst_quiesce) begin
-        $error("grant in the quiesce phase");
-        errors++;
-      end
-      if (src_awvalid == '1) full_rotations++;
-      for (int k = 0; k < SOURCES; k++) begin
-        if (src_awready[k]) begin
-          grants[k]++;
-          for (int t = 0; t < SOURCES; t++) begin
-            waits[k][t] = 0;
-            if (t != k && src_awvalid[t]) begin
-              waits[t][k]++;
-              if (waits[t][k] > 1) begin
-                $error("source %0d granted twice while source %0d waited", k, t);
-                errors++;
+    end else begin
+      if ((src_awvalid & src_awready) != '0) begin
+        if (!$onehot(src_awvalid & src_awready)) begin
+          $error("several grants in one cycle: %b", src_awvalid & src_awready);
+          errors++;
+        end
+        if ((src_awready & src_block) != '0) begin
+          $error("grant to a blocked source: %b", src_awready & src_block);
+          errors++;
+        end
+        if ((src_awvalid & ~src_block) == '1) full_rotations++;
+        if (src_block != '0) blocked_grants++;
+        for (int k = 0; k < SOURCES; k++) begin
+          if (src_awready[k]) begin
+            grants[k]++;
+            for (int t = 0; t < SOURCES; t++) begin
+              waits[k][t] = 0;
+              if (t != k && src_awvalid[t] && !src_block[t]) begin
+                waits[t][k]++;
+                if (waits[t][k] > 1) begin
+                  $error("source %0d granted twice while source %0d waited", k, t);
+                  errors++;
+                end
               end
             end
           end
+        end
+      end
+      for (int t = 0; t < SOURCES; t++) begin
+        if (src_block[t]) begin
+          for (int k = 0; k < SOURCES; k++) waits[t][k] = 0;
         end
       end
     end
@@ -450,7 +449,7 @@ module ym_lib_tb;
       if (m_awvalid && m_awready) begin
         int k;
         burst_t b;
-        k = (m_awid == HOST_ID_OUT) ? 0 : (m_awid == HOST_ID_CMPL) ? 1 : (m_awid == HOST_ID_SOFT) ? 2 : -1;
+        k = source_of(m_awid);
         if (k < 0) begin
           $error("unknown AWID %0d", m_awid);
           errors++;
@@ -510,7 +509,7 @@ module ym_lib_tb;
           k = (first + n) % SOURCES;
           if (b_due[k].size() != 0 && b_due[k][0] <= arb_cycle) begin
             m_bvalid <= 1'b1;
-            m_bid <= source_id(k);
+            m_bid <= SRC_IDS[k];
             m_bresp <= b_resp[k][0];
             void'(b_due[k].pop_front());
             void'(b_resp[k].pop_front());
@@ -539,24 +538,32 @@ module ym_lib_tb;
     total = 0;
     for (int k = 0; k < SOURCES; k++) begin
       total += src_made[k];
-      if (src_made[k] != src_granted[k] || src_made[k] != m_granted[k] || src_made[k] != src_resp[k]
-          || src_q[k].size() != 0) begin
+      if (src_made[k] != src_granted[k] || src_granted[k] != m_granted[k]
+          || src_granted[k] != src_resp[k] || src_q[k].size() != 0) begin
         $error("source %0d: %0d bursts asked, %0d granted, %0d on the master, %0d responses", k, src_made[k],
                src_granted[k], m_granted[k], src_resp[k]);
         errors++;
       end
+      $display("ym_lib_tb: arbiter, source %0d (ID %0d): %0d bursts, %0d withdrawn", k, SRC_IDS[k],
+               grants[k], src_withdrawn[k]);
     end
-    $display("ym_lib_tb: arbiter, %0d bursts (%0d, %0d, %0d by source), %0d beats", total, grants[0],
-             grants[1], grants[2], beats_checked);
-    $display("ym_lib_tb: arbiter, %0d grants with all three sources waiting", full_rotations);
-    if (full_rotations < 100 || grants[2] == 0) begin
+    $display("ym_lib_tb: arbiter, %0d bursts, %0d beats", total, beats_checked);
+    $display("ym_lib_tb: arbiter, %0d grants with every source waiting, %0d while some were blocked",
+             full_rotations, blocked_grants);
+    if (full_rotations < 100 || blocked_grants < 100 || grants[SOURCES-1] == 0) begin
       $error("too few contended grants");
       errors++;
+    end
+    for (int k = 0; k < SOURCES; k++) begin
+      if (src_withdrawn[k] == 0) begin
+        $error("source %0d never dropped a blocked request", k);
+        errors++;
+      end
     end
   endtask
 
   initial begin
-    srst_quiesce = 1'b0;
+    src_block = '0;
     $display("ym_lib_tb: reset");
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -567,18 +574,45 @@ module ym_lib_tb;
       errors++;
     end
 
-    arb_phase("three saturated sources", ARB_CYCLES, 100, 0);
+    arb_phase("five saturated sources", ARB_CYCLES, 100, 0);
     arb_phase("random requests and backpressure", ARB_CYCLES, 30, 30);
 
-    // No grant while quiesced; waiting requests are granted afterwards
-    $display("ym_lib_tb: arbiter, quiesce with requests waiting");
+    // Block two sources in mid-traffic, as a soft reset of one direction does: their granted
+    // bursts complete, their waiting requests get no grant and are dropped, and the others run on
+    $display("ym_lib_tb: arbiter, sources 3 and 4 blocked under traffic");
+    req_pct = 60;
+    bp_pct = 20;
+    arb_run = 1'b1;
+    repeat (300) @(posedge clk);
+    src_block = 5'b11000;
+    repeat (2000) @(posedge clk);
+    withdraw_blocked = 1'b1;
+    @(posedge clk);
+    withdraw_blocked = 1'b0;
+    src_block = '0;
+    repeat (1000) @(posedge clk);
+
+    $display("ym_lib_tb: arbiter, sources 0 to 2 blocked under traffic");
+    src_block = 5'b00111;
+    repeat (2000) @(posedge clk);
+    withdraw_blocked = 1'b1;
+    @(posedge clk);
+    withdraw_blocked = 1'b0;
+    src_block = '0;
+    repeat (1000) @(posedge clk);
+    arb_run = 1'b0;
+    bp_pct = 0;
+    repeat (400) @(posedge clk);
+
+    // No grant while every source is blocked; waiting requests are granted afterwards
+    $display("ym_lib_tb: arbiter, every source blocked with requests waiting");
     req_pct = 100;
     arb_run = 1'b1;
     repeat (50) @(posedge clk);
-    srst_quiesce = 1'b1;
+    src_block = '1;
     arb_run = 1'b0;
     repeat (200) @(posedge clk);
-    srst_quiesce = 1'b0;
+    src_block = '0;
     repeat (600) @(posedge clk);
     arb_check();
     if (errors == 0) $display("PASS ym_lib");

@@ -139,46 +139,41 @@ module ym_out_tb;
     .i_out_bresp(out_bresp)
   );
 
-  ym_host_wr_arb u_arb (
+  // Output and completion writes share the master through the arbiter
+  localparam logic [AXI_ID_W-1:0] ARB_IDS[2] = '{HOST_ID_OUT, HOST_ID_CMPL};
+
+  logic [AXI_ADDR_W-1:0] arb_awaddr[2];
+  logic [AXI_LEN_W-1:0] arb_awlen[2];
+  logic [AXI_DATA_W-1:0] arb_wdata[2];
+  logic [AXI_STRB_W-1:0] arb_wstrb[2];
+  logic [1:0] arb_bresp[2];
+
+  assign arb_awaddr = '{out_awaddr, cmpl_awaddr};
+  assign arb_awlen = '{out_awlen, cmpl_awlen};
+  assign arb_wdata = '{out_wdata, cmpl_wdata};
+  assign arb_wstrb = '{out_wstrb, cmpl_wstrb};
+  assign out_bresp = arb_bresp[0];
+  assign cmpl_bresp = arb_bresp[1];
+
+  ym_host_wr_arb #(
+    .SOURCES(2),
+    .SOURCE_IDS(ARB_IDS)
+  ) u_arb (
     .i_clk(clk),
     .i_rst_n(rst_n),
-    .i_srst_quiesce(srst_quiesce),
-    .i_out_awvalid(out_awvalid),
-    .o_out_awready(out_awready),
-    .i_out_awaddr(out_awaddr),
-    .i_out_awlen(out_awlen),
-    .i_out_wvalid(out_wvalid),
-    .o_out_wready(out_wready),
-    .i_out_wdata(out_wdata),
-    .i_out_wstrb(out_wstrb),
-    .i_out_wlast(out_wlast),
-    .o_out_bvalid(out_bvalid),
-    .i_out_bready(out_bready),
-    .o_out_bresp(out_bresp),
-    .i_cmpl_awvalid(cmpl_awvalid),
-    .o_cmpl_awready(cmpl_awready),
-    .i_cmpl_awaddr(cmpl_awaddr),
-    .i_cmpl_awlen(cmpl_awlen),
-    .i_cmpl_wvalid(cmpl_wvalid),
-    .o_cmpl_wready(cmpl_wready),
-    .i_cmpl_wdata(cmpl_wdata),
-    .i_cmpl_wstrb(cmpl_wstrb),
-    .i_cmpl_wlast(cmpl_wlast),
-    .o_cmpl_bvalid(cmpl_bvalid),
-    .i_cmpl_bready(cmpl_bready),
-    .o_cmpl_bresp(cmpl_bresp),
-    .i_soft_awvalid(1'b0),
-    .o_soft_awready(),
-    .i_soft_awaddr('0),
-    .i_soft_awlen('0),
-    .i_soft_wvalid(1'b0),
-    .o_soft_wready(),
-    .i_soft_wdata('0),
-    .i_soft_wstrb('0),
-    .i_soft_wlast(1'b0),
-    .o_soft_bvalid(),
-    .i_soft_bready(1'b1),
-    .o_soft_bresp(),
+    .i_block({2{srst_quiesce}}),
+    .i_awvalid({cmpl_awvalid, out_awvalid}),
+    .o_awready({cmpl_awready, out_awready}),
+    .i_awaddr(arb_awaddr),
+    .i_awlen(arb_awlen),
+    .i_wvalid({cmpl_wvalid, out_wvalid}),
+    .o_wready({cmpl_wready, out_wready}),
+    .i_wdata(arb_wdata),
+    .i_wstrb(arb_wstrb),
+    .i_wlast({cmpl_wlast, out_wlast}),
+    .o_bvalid({cmpl_bvalid, out_bvalid}),
+    .i_bready({cmpl_bready, out_bready}),
+    .o_bresp(arb_bresp),
     .o_m_axi_host_awvalid(awvalid),
     .i_m_axi_host_awready(awready),
     .o_m_axi_host_awid(awid),

@@ -12,6 +12,7 @@ rtl/soft/ym_soft_order.sv
 rtl/soft/ym_soft_pack.sv
 rtl/soft/ym_soft_match.sv
 rtl/soft/ym_soft_ilv.sv
+rtl/lib/ym_wr_run.sv
 rtl/soft/ym_soft_wr.sv
 rtl/soft/ym_soft.sv
 dv/unit/ym_soft/ym_soft_tb.sv
