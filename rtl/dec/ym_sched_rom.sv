@@ -4,7 +4,8 @@ module ym_sched_rom
   import ym_pkg::*;
   import ym_bg_pkg::*;
 #(
-  parameter int unsigned SIGN_DEPTH = 274
+  parameter int unsigned SIGN_DEPTH = 274,
+  parameter bit READ_ORDER = 1'b1
 ) (
   input  logic i_bg2,
   input  logic [ILS_W-1:0] i_ils,
@@ -38,7 +39,7 @@ module ym_sched_rom
     end
   end
 
-  // Read the tables through the read order, zero past their ends
+  // Read the tables through the read order, or in slot order without it, zero past their ends
   always_comb begin
     o_slot = '0;
     o_col = '0;
@@ -48,7 +49,7 @@ module ym_sched_rom
     if (i_row < ROW_W'(MAX_ROWS)) begin
       o_kdeg = ROW_KERNEL_DEG[i_bg2][i_row];
       if (i_k < DEG_W'(MAX_DEG)) begin
-        o_slot = READ_SLOT[i_bg2][i_row][i_k];
+        o_slot = READ_ORDER ? READ_SLOT[i_bg2][i_row][i_k] : SLOT_W'(i_k);
         o_sign_addr = row_base[i_bg2][i_row] + SIGN_AW'(o_slot);
         if (o_slot < SLOT_W'(MAX_DEG)) begin
           o_col = ROW_COL[i_bg2][i_row][o_slot];

@@ -22,6 +22,7 @@ import sched_model  # noqa: E402
 
 ROOT = os.path.dirname(os.path.dirname(HERE))
 SV_PATH = os.path.join(ROOT, "rtl", "ym_bg_pkg.sv")
+PKG_PATH = os.path.join(ROOT, "rtl", "ym_pkg.sv")
 PY_PATH = os.path.join(HERE, "ym_tables.py")
 
 NUM_SETS = 8
@@ -332,6 +333,36 @@ def check_stall(graphs, log, cache):
                        "" if fits else "  outside 1 to %.1f" % T_ITER_RATIO))
                 if g["bg2"] == 0 and not fits:
                     failures.append("%s %s: T_iter %d, measured %d" % (name, case, value, measured))
+    failures += check_soft_wait(graphs, log, states)
+    return failures
+
+
+def package_constant(name):
+    with open(PKG_PATH) as f:
+        found = re.search(r"localparam\s+int\s+unsigned\s+%s\s*=\s*(\d+)\s*;" % name, f.read())
+    if not found:
+        raise RuntimeError("%s is not a number in %s" % (name, os.path.relpath(PKG_PATH, ROOT)))
+    return int(found.group(1))
+
+
+def check_soft_wait(graphs, log, states):
+    """Check that T_SOFT_WAIT covers the verdict wait of every soft_en iteration."""
+    failures = []
+    limit = package_constant("T_SOFT_WAIT")
+    worst = 0
+    log("Verdict wait of soft_en blocks against T_SOFT_WAIT = %d" % limit)
+    for dual in (False, True):
+        for g in graphs:
+            name = "%s %s issue" % (g["name"], SCHEDULES[dual])
+            soft = iter_bound.SoftWait(states[dual], g["bg2"], g["kernel_cols"] - CORE_ROWS)
+            waited, window, first = soft.worst(iter_bound.join(g["iter_stall"][dual]))
+            log("  %s: over T_iter %d cycles after a wait, %d at a decision, %d in the first "
+                "iteration of a block" % (name, waited, window, first))
+            worst = max(worst, waited, window)
+    log("  largest excess %d cycles" % worst)
+    if worst > limit:
+        failures.append("a soft_en iteration takes %d cycles more than T_iter, T_SOFT_WAIT is %d"
+                        % (worst, limit))
     return failures
 
 

@@ -146,6 +146,8 @@ class Bound:
                 local[n] = len(position)
                 position.append(node[2])
         self.size = len(position)
+        self.local = local
+        self.position = position
 
         # Ends, at the wrap of the same block
         ends = {}
@@ -259,6 +261,78 @@ class Bound:
             total += extra[k]
             node = u[k]
         return counts, float(total + value[t, node])
+
+
+class SoftWait:
+    """Iterations of a soft_en block with early termination, against T_iter.
+
+    Such a block issues the first circulant of an iteration only after the verdict of the
+    previous one, so the pipeline is empty when the iteration starts. Its length runs from
+    that first issue to the next one and includes the wait for its own verdict, which follows
+    from the state in which its last group leaves the pipeline. A budget decision is taken
+    before the wait for the previous verdict, so the wait that it must cover follows from
+    the state in which the previous iteration ended. That iteration may be the first full
+    one of the block and start from any state, so the wait is taken over every state in
+    which an iteration can end at the same layer position.
+    """
+
+    def __init__(self, state_graph, bg2, info_cols):
+        self.bound = Bound(state_graph, bg2)
+        order = state_graph.graphs[bg2]["layer_order"]
+        inverse = {n: node for node, n in self.bound.local.items()}
+
+        # Cycles from the end of an iteration's last group to the next first issue
+        self.ends = sorted(set(int(n) for n in self.bound.end_node))
+        self.wait = {}
+        for n in self.ends:
+            pipe = sched_model.CorePipeline.restore(state_graph.nodes[inverse[n]][0], state_graph.dual,
+                                                    state_graph.rows)
+            self.wait[n] = (pipe.settle() + info_cols + sched_model.CORE_CRC_LATENCY
+                            + sched_model.CORE_RESTART)
+        self.wrap_var = {n: stall_index(WRAP, order[self.bound.position[n]], self.bound.rows)
+                         for n in self.ends}
+
+        # Wraps into the graph from the empty pipeline
+        deg = [len(c) for c in state_graph.graphs[bg2]["cols"]]
+        empty = [(self.bound.local[v], after - deg[order[0]])
+                 for u, v, g, after, _ in state_graph.wraps
+                 if g == bg2 and state_graph.nodes[u][1] is None]
+        self.empty_node = np.array([n for n, _ in empty], dtype=np.int64)
+        self.empty_base = np.array([b for _, b in empty], dtype=float)
+
+    def worst(self, stall):
+        """Cycles over T_iter: (after a verdict wait, decision window, first iteration of a block).
+
+        The first figure is the longest iteration that starts after a wait, the second adds the
+        longest wait at the same last position instead of its own, and the third is the longest
+        first iteration of a block, which starts from any state and which no decision starts.
+        """
+        bound = self.bound
+        tracks = (bound.start_track, bound.start_node, bound.start_base)
+        bound.start_track = np.zeros(len(self.empty_node), dtype=np.int64)
+        bound.start_node = self.empty_node
+        bound.start_base = self.empty_base
+        try:
+            after_wait, _, _, charge = bound.longest(stall)
+        finally:
+            bound.start_track, bound.start_node, bound.start_base = tracks
+        any_start = bound.longest(stall)[0][bound.first_block]
+
+        waited = NEGATIVE
+        first = NEGATIVE
+        reach = {}
+        longest_wait = {}
+        for n in self.ends:
+            q = bound.position[n]
+            span = after_wait[0, n] - charge[self.wrap_var[n]]
+            if after_wait[0, n] > NEGATIVE / 2:
+                waited = max(waited, span + self.wait[n])
+                reach[q] = max(reach.get(q, NEGATIVE), span)
+            longest_wait[q] = max(longest_wait.get(q, NEGATIVE), self.wait[n])
+            if any_start[n] > NEGATIVE / 2:
+                first = max(first, any_start[n] - charge[self.wrap_var[n]] + self.wait[n])
+        window = max(reach[q] + longest_wait[q] for q in reach)
+        return float(waited), float(window), float(first)
 
 
 def fit(bound, targets, limit, log=print):

@@ -179,6 +179,13 @@ CORE_QUEUE_LIMIT = 7
 CORE_SLOTS = {False: 3, True: 4}
 NEVER = 1 << 30
 
+# A soft_en block with early termination starts its next iteration only after the verdict.
+# The CRC starts when the iteration's last layer retires, reads one information column per
+# cycle and gives the verdict three cycles after the last one. The scheduler registers the
+# verdict and refills its three table stages before the first circulant issues.
+CORE_CRC_LATENCY = 3
+CORE_RESTART = 4
+
 
 class CoreRow:
     """A row's reads, writes and columns, as the core issues it."""
@@ -307,6 +314,13 @@ class CorePipeline:
         for _ in range(cycles):
             self._lanes()
             self._tick()
+
+    def settle(self):
+        """Issue nothing until every layer retires; return the last retire, relative to now."""
+        start = self.t
+        while self.layers:
+            self.idle(1)
+        return self.last_retire - start
 
     def key(self):
         """The state that later issues depend on, relative to the present cycle."""

@@ -133,3 +133,36 @@ def test_t_iter_bounds_random_prunings():
                             starts.append(begin + first)
                 lengths = [b - a for a, b in zip(starts[1:], starts[2:])]
                 assert max(lengths) <= bound, (g["bg2"], dual, rows)
+
+
+def test_soft_wait_bounds_random_prunings():
+    # A soft_en block waits for each verdict: the last layer retires, the CRC reads the
+    # information columns and the scheduler restarts. Every full iteration after the first
+    # stays within T_iter plus T_SOFT_WAIT. The first two trials of a graph run the core rows
+    # alone, the longest case.
+    limit = gen_tables.package_constant("T_SOFT_WAIT")
+    rng = random.Random(11)
+    for g in ym_tables.graphs():
+        core = sched_model.core_rows([g])
+        ext = list(range(4, len(g["cols"])))
+        info_cols = g["kernel_cols"] - 4
+        for trial in range(60):
+            dual = trial % 2
+            pipe = sched_model.CorePipeline(bool(dual))
+            pipe.idle(rng.randint(0, 20))
+            active = rng.sample(ext, rng.randint(0, len(ext))) if trial >= 2 else []
+            rows = ym_tables.layer_order(g["bg2"], active)
+            bound = ym_tables.t_iter(g["bg2"], dual, active) + limit
+            starts = []
+            for _ in range(4):
+                begin = pipe.t
+                for n, group in enumerate(sched_model.issue_groups(g, rows, bool(dual))):
+                    _, first = pipe.issue([core[(g["bg2"], r)] for r in group])
+                    if n == 0:
+                        starts.append(begin + first)
+                end = pipe.t
+                restart = end + pipe.settle() + info_cols + sched_model.CORE_CRC_LATENCY + \
+                    sched_model.CORE_RESTART
+                pipe.idle(max(restart - pipe.t, 0))
+            lengths = [b - a for a, b in zip(starts[1:], starts[2:])]
+            assert max(lengths) <= bound, (g["bg2"], dual, rows)
