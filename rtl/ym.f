@@ -5,6 +5,8 @@ rtl/lib/ym_skid.sv
 rtl/lib/ym_ram_1r1w.sv
 rtl/lib/ym_ram_1rw.sv
 rtl/lib/ym_host_wr_arb.sv
+rtl/lib/ym_host_rd_arb.sv
+rtl/lib/ym_wr_run.sv
 rtl/front/ym_regs.sv
 rtl/front/ym_srst.sv
 rtl/front/ym_divider.sv
@@ -59,7 +61,26 @@ rtl/soft/ym_soft_wr.sv
 rtl/soft/ym_soft.sv
 rtl/out/ym_crc_tb.sv
 rtl/out/ym_out_pack.sv
-rtl/out/ym_out_wr.sv
 rtl/out/ym_out_sel.sv
 rtl/out/ym_out.sv
+rtl/enc/ym_enc_in_pkg.sv
+rtl/enc/ym_enc_in_crc.sv
+rtl/enc/ym_enc_in_rd.sv
+rtl/enc/ym_enc_in_seg.sv
+rtl/enc/ym_enc_in_col.sv
+rtl/enc/ym_enc_in.sv
+rtl/enc/ym_enc_core_pkg.sv
+rtl/enc/ym_enc_ibuf.sv
+rtl/enc/ym_enc_cwbuf.sv
+rtl/enc/ym_enc_core_setup.sv
+rtl/enc/ym_enc_core_gen.sv
+rtl/enc/ym_enc_core_dp.sv
+rtl/enc/ym_enc_core_wr.sv
+rtl/enc/ym_enc_core.sv
+rtl/enc/ym_enc_rm_setup.sv
+rtl/enc/ym_enc_ilv.sv
+rtl/enc/ym_enc_rm.sv
+rtl/enc/ym_enc_out.sv
+rtl/enc/ym_enc_cmpl.sv
+rtl/enc/ym_enc_front.sv
 rtl/ym_top.sv

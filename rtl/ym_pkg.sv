@@ -51,6 +51,10 @@ package ym_pkg;
   localparam logic [AXI_ID_W-1:0] HOST_ID_OUT = 4'd1;
   localparam logic [AXI_ID_W-1:0] HOST_ID_CMPL = 4'd2;
   localparam logic [AXI_ID_W-1:0] HOST_ID_SOFT = 4'd3;
+  localparam logic [AXI_ID_W-1:0] HOST_ID_ENC_DESC = 4'd4;
+  localparam logic [AXI_ID_W-1:0] HOST_ID_PAYLOAD = 4'd5;
+  localparam logic [AXI_ID_W-1:0] HOST_ID_ENC_OUT = 4'd6;
+  localparam logic [AXI_ID_W-1:0] HOST_ID_ENC_CMPL = 4'd7;
 
   // Field widths of derived parameters
   localparam int unsigned TBS_W = 24;
@@ -86,7 +90,7 @@ package ym_pkg;
   // block with early termination at most T_SOFT_WAIT cycles more than T_iter.
   localparam int unsigned SOFT_DRAIN_COLS = CB_COLS;
   localparam int unsigned T_DRAIN_FIXED = 9;
-  localparam int unsigned T_SOFT_WAIT = 56;
+  localparam int unsigned T_SOFT_WAIT = 51;
   localparam int unsigned T_TAIL_SOFT = T_TAIL + SOFT_DRAIN_COLS + T_DRAIN_FIXED;
 
   // Descriptor and completion sizes
@@ -135,8 +139,31 @@ package ym_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_ERR_DEADLINE = 12'h0BC;
   localparam logic [AXIL_ADDR_W-1:0] REG_ITER_CYCLES = 12'h0C0;
   localparam logic [AXIL_ADDR_W-1:0] REG_PERF_SOFT_BLOCKS = 12'h0C8;
+  localparam logic [AXIL_ADDR_W-1:0] REG_ENC_CONTROL = 12'h100;
+  localparam logic [AXIL_ADDR_W-1:0] REG_ENC_DESC_BASE_LO = 12'h120;
+  localparam logic [AXIL_ADDR_W-1:0] REG_ENC_DESC_BASE_HI = 12'h124;
+  localparam logic [AXIL_ADDR_W-1:0] REG_ENC_DESC_SIZE = 12'h128;
+  localparam logic [AXIL_ADDR_W-1:0] REG_ENC_DESC_PROD = 12'h12C;
+  localparam logic [AXIL_ADDR_W-1:0] REG_ENC_DESC_CONS = 12'h130;
+  localparam logic [AXIL_ADDR_W-1:0] REG_ENC_CMPL_BASE_LO = 12'h140;
+  localparam logic [AXIL_ADDR_W-1:0] REG_ENC_CMPL_BASE_HI = 12'h144;
+  localparam logic [AXIL_ADDR_W-1:0] REG_ENC_CMPL_SIZE = 12'h148;
+  localparam logic [AXIL_ADDR_W-1:0] REG_ENC_CMPL_PROD = 12'h14C;
+  localparam logic [AXIL_ADDR_W-1:0] REG_ENC_CMPL_CONS = 12'h150;
+  localparam logic [AXIL_ADDR_W-1:0] REG_ENC_ERR_DESC = 12'h174;
+  localparam logic [AXIL_ADDR_W-1:0] REG_ENC_ERR_READ = 12'h178;
+  localparam logic [AXIL_ADDR_W-1:0] REG_ENC_ERR_WRITE = 12'h180;
+  localparam logic [AXIL_ADDR_W-1:0] REG_ENC_PERF_BLOCKS = 12'h190;
   localparam logic [31:0] ID_VALUE = 32'h594D_4C44;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0003;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0004;
+
+  // Fields of STATUS for the encode direction, and of ENC_CONTROL
+  localparam int unsigned STATUS_ENC_BUSY = 4;
+  localparam int unsigned STATUS_ENC_SRST = 5;
+  localparam int unsigned STATUS_ENC_RING_HALTED = 6;
+  localparam int unsigned STATUS_ENC_CMPL_WRITE_ERR = 7;
+  localparam int unsigned ENC_CONTROL_ENABLE = 0;
+  localparam int unsigned ENC_CONTROL_SOFT_RESET = 1;
 
   // Interrupt causes
   localparam int unsigned IRQ_CMPL = 0;
@@ -144,7 +171,10 @@ package ym_pkg;
   localparam int unsigned IRQ_RING_HALT = 2;
   localparam int unsigned IRQ_CMPL_WRITE_ERR = 3;
   localparam int unsigned IRQ_DEADLINE = 4;
-  localparam int unsigned IRQ_W = 5;
+  localparam int unsigned IRQ_ENC_CMPL = 5;
+  localparam int unsigned IRQ_ENC_RING_HALT = 6;
+  localparam int unsigned IRQ_ENC_CMPL_WRITE_ERR = 7;
+  localparam int unsigned IRQ_W = 8;
 
   // Job parameters as read from a descriptor
   typedef struct packed {
@@ -302,6 +332,36 @@ package ym_pkg;
   localparam int unsigned CST_SOFT_ERR = 7;
   localparam int unsigned CMPL_END_TIME_BYTE = 16;
   localparam int unsigned CMPL_STOP_BYTE = 224;
+
+  // Encode direction
+  localparam int unsigned ENC_CMPL_BYTES = 64;
+  localparam int unsigned ENC_CMPL_STATUS_BYTE = 2;
+  localparam int unsigned ENC_CMPL_NUM_CB_BYTE = 4;
+  localparam int unsigned ENC_CMPL_COOKIE_BYTE = 8;
+  localparam int unsigned ECST_DESC_ERR = 0;
+  localparam int unsigned ECST_READ_ERR = 1;
+  localparam int unsigned ECST_OUT_ERR = 3;
+  localparam int unsigned ENC_SEG_BITS = 128;
+  localparam int unsigned ENC_CW_BANKS = 4;
+  localparam int unsigned ENC_CW_RD_LAT = 2;
+  localparam int unsigned ENC_PAYLOAD_BURSTS = 4;
+
+  // Code-block record of the encode pipeline, one per block in descriptor order
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    logic [CB_IDX_W-1:0] cb_idx;
+    logic [CB_IDX_W-1:0] num_cb;
+    logic cb_last;
+    logic bg2;
+    logic [ZC_W-1:0] zc;
+    logic [ILS_W-1:0] ils;
+    logic [KP_W-1:0] kprime;
+    logic [NCB_W-1:0] ncb;
+    logic [NCB_W-1:0] k0;
+    logic [E_W-1:0] e;
+    logic [3:0] qm;
+    logic tb_crc24;
+  } ym_enc_cb_t;
 
   // Symmetric saturation to [-127, 127]
   function automatic logic signed [LLR_W-1:0] sat_llr(input logic signed [15:0] value);

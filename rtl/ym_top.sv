@@ -261,6 +261,124 @@ module ym_top
   logic [RESV_W-1:0] core_reserve[DEC_CORES];
   logic [15:0] iter_cycles[DEC_CORES];
 
+  // Encode ring registers, state and events
+  logic enc_enable;
+  logic [AXI_ADDR_W-1:0] enc_desc_base;
+  logic [16:0] enc_desc_size;
+  logic [15:0] enc_desc_prod;
+  logic [AXI_ADDR_W-1:0] enc_cmpl_base;
+  logic [16:0] enc_cmpl_size;
+  logic [15:0] enc_cmpl_cons;
+  logic enc_srst_request;
+  logic enc_srst_active;
+  logic enc_srst_quiesce;
+  logic enc_srst_clear;
+  logic enc_busy;
+  logic enc_halted;
+  logic [15:0] enc_desc_cons;
+  logic [15:0] enc_cmpl_prod;
+  logic enc_cmpl_event;
+  logic enc_cmpl_write_err;
+  logic enc_halt_event;
+  logic enc_desc_err_event;
+  logic enc_read_err_event;
+  logic enc_out_err_event;
+  logic enc_perf_block;
+  logic enc_axi_idle;
+  logic enc_in_axi_idle;
+  logic enc_out_axi_idle;
+
+  // Encode pipeline channels
+  logic tb_enc_in_valid;
+  logic tb_enc_in_ready;
+  ym_tb_ctx_t tb_enc_in;
+  logic tb_enc_out_valid;
+  logic tb_enc_out_ready;
+  ym_tb_ctx_t tb_enc_out;
+  logic enc_cb_valid;
+  logic enc_cb_ready;
+  ym_enc_cb_t enc_cb;
+  logic enc_in_done_valid;
+  logic enc_in_done_ready;
+  ym_tb_done_t enc_in_done;
+  logic enc_out_done_valid;
+  logic enc_out_done_ready;
+  ym_tb_done_t enc_out_done;
+
+  // Host read sources in arbiter order
+  localparam int unsigned HOST_RD_SOURCES = 3;
+  localparam logic [AXI_ID_W-1:0] HOST_RD_IDS[HOST_RD_SOURCES] = '{
+      HOST_ID_DESC,
+      HOST_ID_ENC_DESC,
+      HOST_ID_PAYLOAD
+  };
+
+  logic [HOST_RD_SOURCES-1:0] host_rd_block;
+  logic [HOST_RD_SOURCES-1:0] host_rd_arvalid;
+  logic [HOST_RD_SOURCES-1:0] host_rd_arready;
+  logic [AXI_ADDR_W-1:0] host_rd_araddr[HOST_RD_SOURCES];
+  logic [AXI_LEN_W-1:0] host_rd_arlen[HOST_RD_SOURCES];
+  logic [HOST_RD_SOURCES-1:0] host_rd_rvalid;
+  logic [HOST_RD_SOURCES-1:0] host_rd_rready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only a payload read can be withdrawn by a soft reset, so only its held flag is read
+  logic [HOST_RD_SOURCES-1:0] host_rd_held;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Encode pipeline between its units
+  logic enc_info_we;
+  logic enc_info_side;
+  logic [4:0] enc_info_col;
+  logic [Z_MAX-1:0] enc_info_data;
+  logic enc_blk_valid;
+  logic enc_blk_ready;
+  ym_enc_cb_t enc_blk;
+  logic enc_blk_side;
+  logic enc_info_release;
+  logic enc_info_release_side;
+  logic enc_cw_valid;
+  logic enc_cw_ready;
+  ym_enc_cb_t enc_cw;
+  logic enc_cw_side;
+  logic enc_cw_release;
+  logic enc_cw_release_side;
+  logic enc_cw_rd_en;
+  logic enc_cw_rd_side;
+  logic [7:0] enc_cw_rd_word;
+  logic [2*ENC_SEG_BITS-1:0] enc_cw_rd_data;
+  logic enc_bits_valid;
+  logic enc_bits_ready;
+  logic [ENC_SEG_BITS-1:0] enc_bits_data;
+  logic [$clog2(ENC_SEG_BITS+1)-1:0] enc_bits_count;
+  logic enc_bits_blk_last;
+  logic enc_bits_tb_last;
+
+  // Encode write requests
+  logic enc_out_awvalid;
+  logic enc_out_awready;
+  logic [AXI_ADDR_W-1:0] enc_out_awaddr;
+  logic [AXI_LEN_W-1:0] enc_out_awlen;
+  logic enc_out_wvalid;
+  logic enc_out_wready;
+  logic [AXI_DATA_W-1:0] enc_out_wdata;
+  logic [AXI_STRB_W-1:0] enc_out_wstrb;
+  logic enc_out_wlast;
+  logic enc_out_bvalid;
+  logic enc_out_bready;
+  logic [1:0] enc_out_bresp;
+  logic enc_cmpl_awvalid;
+  logic enc_cmpl_awready;
+  logic [AXI_ADDR_W-1:0] enc_cmpl_awaddr;
+  logic [AXI_LEN_W-1:0] enc_cmpl_awlen;
+  logic enc_cmpl_wvalid;
+  logic enc_cmpl_wready;
+  logic [AXI_DATA_W-1:0] enc_cmpl_wdata;
+  logic [AXI_STRB_W-1:0] enc_cmpl_wstrb;
+  logic enc_cmpl_wlast;
+  logic enc_cmpl_bvalid;
+  logic enc_cmpl_bready;
+  logic [1:0] enc_cmpl_bresp;
+
   // Decoder activity, left for a performance monitor with no register yet
   /* verilator lint_off UNUSEDSIGNAL */
   logic [DEC_CORES-1:0] dec_busy;
@@ -272,6 +390,10 @@ module ym_top
   // wait forever for a side that the quiesced intake no longer completes
   assign axi_idle = harq_axi_idle && out_axi_idle && soft_axi_idle;
 
+  // Let the encode soft reset wait only for the bursts of the encode IDs. A payload read that
+  // the arbiter already shows on the master must be taken before the clear withdraws it.
+  assign enc_axi_idle = enc_in_axi_idle && enc_out_axi_idle && !host_rd_held[2];
+
   // Hold the dispatch while either the output order or the soft order is full
   assign order_full = out_order_full || soft_order_full;
 
@@ -279,7 +401,9 @@ module ym_top
   assign core_block = dec_res_valid & dec_res_ready;
 
 
-  // Descriptors, registers and completions
+  /* verilator lint_off PINCONNECTEMPTY */
+  // Descriptors, registers and completions. The read arbiter gives the ID and the fixed
+  // burst attributes of the descriptor reads.
   ym_front #(
     .Z_MAX(Z_MAX),
     .DUAL_ISSUE(DUAL_ISSUE),
@@ -305,17 +429,17 @@ module ym_top
     .i_s_axil_rready(i_s_axil_rready),
     .o_s_axil_rdata(o_s_axil_rdata),
     .o_s_axil_rresp(o_s_axil_rresp),
-    .o_m_axi_host_arvalid(o_m_axi_host_arvalid),
-    .i_m_axi_host_arready(i_m_axi_host_arready),
-    .o_m_axi_host_arid(o_m_axi_host_arid),
-    .o_m_axi_host_araddr(o_m_axi_host_araddr),
-    .o_m_axi_host_arlen(o_m_axi_host_arlen),
-    .o_m_axi_host_arsize(o_m_axi_host_arsize),
-    .o_m_axi_host_arburst(o_m_axi_host_arburst),
-    .o_m_axi_host_arcache(o_m_axi_host_arcache),
-    .o_m_axi_host_arprot(o_m_axi_host_arprot),
-    .i_m_axi_host_rvalid(i_m_axi_host_rvalid),
-    .o_m_axi_host_rready(o_m_axi_host_rready),
+    .o_m_axi_host_arvalid(host_rd_arvalid[0]),
+    .i_m_axi_host_arready(host_rd_arready[0]),
+    .o_m_axi_host_arid(),
+    .o_m_axi_host_araddr(host_rd_araddr[0]),
+    .o_m_axi_host_arlen(host_rd_arlen[0]),
+    .o_m_axi_host_arsize(),
+    .o_m_axi_host_arburst(),
+    .o_m_axi_host_arcache(),
+    .o_m_axi_host_arprot(),
+    .i_m_axi_host_rvalid(host_rd_rvalid[0]),
+    .o_m_axi_host_rready(host_rd_rready[0]),
     .i_m_axi_host_rid(i_m_axi_host_rid),
     .i_m_axi_host_rdata(i_m_axi_host_rdata),
     .i_m_axi_host_rresp(i_m_axi_host_rresp),
@@ -375,7 +499,132 @@ module ym_top
     .o_srst_quiesce(srst_quiesce),
     .o_srst_clear(srst_clear),
     .i_axi_idle(axi_idle),
+    .o_enc_enable(enc_enable),
+    .o_enc_desc_base(enc_desc_base),
+    .o_enc_desc_size(enc_desc_size),
+    .o_enc_desc_prod(enc_desc_prod),
+    .o_enc_cmpl_base(enc_cmpl_base),
+    .o_enc_cmpl_size(enc_cmpl_size),
+    .o_enc_cmpl_cons(enc_cmpl_cons),
+    .o_enc_srst_request(enc_srst_request),
+    .i_enc_srst_active(enc_srst_active),
+    .i_enc_srst_clear(enc_srst_clear),
+    .i_enc_busy(enc_busy),
+    .i_enc_halted(enc_halted),
+    .i_enc_desc_cons(enc_desc_cons),
+    .i_enc_cmpl_prod(enc_cmpl_prod),
+    .i_enc_cmpl_event(enc_cmpl_event),
+    .i_enc_cmpl_write_err(enc_cmpl_write_err),
+    .i_enc_halt_event(enc_halt_event),
+    .i_enc_desc_err_event(enc_desc_err_event),
+    .i_enc_read_err_event(enc_read_err_event),
+    .i_enc_out_err_event(enc_out_err_event),
+    .i_enc_perf_block(enc_perf_block),
     .o_irq(o_irq)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Host read arbiter
+  ym_host_rd_arb #(
+    .SOURCES(HOST_RD_SOURCES),
+    .SOURCE_IDS(HOST_RD_IDS)
+  ) u_host_rd_arb (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_block(host_rd_block),
+    .i_arvalid(host_rd_arvalid),
+    .o_arready(host_rd_arready),
+    .i_araddr(host_rd_araddr),
+    .i_arlen(host_rd_arlen),
+    .o_rvalid(host_rd_rvalid),
+    .i_rready(host_rd_rready),
+    .o_ar_held(host_rd_held),
+    .o_m_axi_host_arvalid(o_m_axi_host_arvalid),
+    .i_m_axi_host_arready(i_m_axi_host_arready),
+    .o_m_axi_host_arid(o_m_axi_host_arid),
+    .o_m_axi_host_araddr(o_m_axi_host_araddr),
+    .o_m_axi_host_arlen(o_m_axi_host_arlen),
+    .o_m_axi_host_arsize(o_m_axi_host_arsize),
+    .o_m_axi_host_arburst(o_m_axi_host_arburst),
+    .o_m_axi_host_arcache(o_m_axi_host_arcache),
+    .o_m_axi_host_arprot(o_m_axi_host_arprot),
+    .i_m_axi_host_rvalid(i_m_axi_host_rvalid),
+    .o_m_axi_host_rready(o_m_axi_host_rready),
+    .i_m_axi_host_rid(i_m_axi_host_rid),
+    .i_m_axi_host_rlast(i_m_axi_host_rlast)
+  );
+
+  // Block only the payload reads in a soft reset. A descriptor fetch stops issuing by itself
+  // and waits for every request it has raised, so blocking one raised just as the quiesce
+  // starts would hold its soft reset forever.
+  assign host_rd_block = {enc_srst_quiesce, 2'b00};
+
+  // Encode descriptors, checks and completions
+  ym_enc_front #(
+    .Z_MAX(Z_MAX),
+    .HARQ_COMPAND(HARQ_COMPAND)
+  ) u_enc_front (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_enable(enc_enable),
+    .i_desc_base(enc_desc_base),
+    .i_desc_size(enc_desc_size),
+    .i_desc_prod(enc_desc_prod),
+    .i_cmpl_base(enc_cmpl_base),
+    .i_cmpl_size(enc_cmpl_size),
+    .i_cmpl_cons(enc_cmpl_cons),
+    .i_srst_request(enc_srst_request),
+    .o_srst_active(enc_srst_active),
+    .o_busy(enc_busy),
+    .o_halted(enc_halted),
+    .o_desc_cons(enc_desc_cons),
+    .o_cmpl_prod(enc_cmpl_prod),
+    .o_cmpl_event(enc_cmpl_event),
+    .o_cmpl_write_err(enc_cmpl_write_err),
+    .o_halt_event(enc_halt_event),
+    .o_desc_err_event(enc_desc_err_event),
+    .o_read_err_event(enc_read_err_event),
+    .o_out_err_event(enc_out_err_event),
+    .o_arvalid(host_rd_arvalid[1]),
+    .i_arready(host_rd_arready[1]),
+    .o_araddr(host_rd_araddr[1]),
+    .o_arlen(host_rd_arlen[1]),
+    .i_rvalid(host_rd_rvalid[1]),
+    .o_rready(host_rd_rready[1]),
+    .i_rid(i_m_axi_host_rid),
+    .i_rdata(i_m_axi_host_rdata),
+    .i_rresp(i_m_axi_host_rresp),
+    .i_rlast(i_m_axi_host_rlast),
+    .o_cmpl_awvalid(enc_cmpl_awvalid),
+    .i_cmpl_awready(enc_cmpl_awready),
+    .o_cmpl_awaddr(enc_cmpl_awaddr),
+    .o_cmpl_awlen(enc_cmpl_awlen),
+    .o_cmpl_wvalid(enc_cmpl_wvalid),
+    .i_cmpl_wready(enc_cmpl_wready),
+    .o_cmpl_wdata(enc_cmpl_wdata),
+    .o_cmpl_wstrb(enc_cmpl_wstrb),
+    .o_cmpl_wlast(enc_cmpl_wlast),
+    .i_cmpl_bvalid(enc_cmpl_bvalid),
+    .o_cmpl_bready(enc_cmpl_bready),
+    .i_cmpl_bresp(enc_cmpl_bresp),
+    .o_tb_in_valid(tb_enc_in_valid),
+    .i_tb_in_ready(tb_enc_in_ready),
+    .o_tb_in(tb_enc_in),
+    .o_tb_out_valid(tb_enc_out_valid),
+    .i_tb_out_ready(tb_enc_out_ready),
+    .o_tb_out(tb_enc_out),
+    .o_cb_valid(enc_cb_valid),
+    .i_cb_ready(enc_cb_ready),
+    .o_cb(enc_cb),
+    .i_in_done_valid(enc_in_done_valid),
+    .o_in_done_ready(enc_in_done_ready),
+    .i_in_done(enc_in_done),
+    .i_out_done_valid(enc_out_done_valid),
+    .o_out_done_ready(enc_out_done_ready),
+    .i_out_done(enc_out_done),
+    .o_srst_quiesce(enc_srst_quiesce),
+    .o_srst_clear(enc_srst_clear),
+    .i_axi_idle(enc_axi_idle)
   );
 
   // Stream intake and de-interleaving
@@ -677,47 +926,198 @@ module ym_top
     .i_soft_bresp(soft_bresp)
   );
 
-  // Host write arbiter
-  ym_host_wr_arb u_host_wr_arb (
+  // Payload reads, CRC attachment and segmentation
+  ym_enc_in #(
+    .Z_MAX(Z_MAX)
+  ) u_enc_in (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_srst_quiesce(srst_quiesce),
-    .i_out_awvalid(out_awvalid),
-    .o_out_awready(out_awready),
-    .i_out_awaddr(out_awaddr),
-    .i_out_awlen(out_awlen),
-    .i_out_wvalid(out_wvalid),
-    .o_out_wready(out_wready),
-    .i_out_wdata(out_wdata),
-    .i_out_wstrb(out_wstrb),
-    .i_out_wlast(out_wlast),
-    .o_out_bvalid(out_bvalid),
-    .i_out_bready(out_bready),
-    .o_out_bresp(out_bresp),
-    .i_cmpl_awvalid(cmpl_awvalid),
-    .o_cmpl_awready(cmpl_awready),
-    .i_cmpl_awaddr(cmpl_awaddr),
-    .i_cmpl_awlen(cmpl_awlen),
-    .i_cmpl_wvalid(cmpl_wvalid),
-    .o_cmpl_wready(cmpl_wready),
-    .i_cmpl_wdata(cmpl_wdata),
-    .i_cmpl_wstrb(cmpl_wstrb),
-    .i_cmpl_wlast(cmpl_wlast),
-    .o_cmpl_bvalid(cmpl_bvalid),
-    .i_cmpl_bready(cmpl_bready),
-    .o_cmpl_bresp(cmpl_bresp),
-    .i_soft_awvalid(soft_awvalid),
-    .o_soft_awready(soft_awready),
-    .i_soft_awaddr(soft_awaddr),
-    .i_soft_awlen(soft_awlen),
-    .i_soft_wvalid(soft_wvalid),
-    .o_soft_wready(soft_wready),
-    .i_soft_wdata(soft_wdata),
-    .i_soft_wstrb(soft_wstrb),
-    .i_soft_wlast(soft_wlast),
-    .o_soft_bvalid(soft_bvalid),
-    .i_soft_bready(soft_bready),
-    .o_soft_bresp(soft_bresp),
+    .i_srst_quiesce(enc_srst_quiesce),
+    .i_srst_clear(enc_srst_clear),
+    .o_axi_idle(enc_in_axi_idle),
+    .i_tb_valid(tb_enc_in_valid),
+    .o_tb_ready(tb_enc_in_ready),
+    .i_tb(tb_enc_in),
+    .o_arvalid(host_rd_arvalid[2]),
+    .i_arready(host_rd_arready[2]),
+    .o_araddr(host_rd_araddr[2]),
+    .o_arlen(host_rd_arlen[2]),
+    .i_rvalid(host_rd_rvalid[2]),
+    .o_rready(host_rd_rready[2]),
+    .i_rdata(i_m_axi_host_rdata),
+    .i_rresp(i_m_axi_host_rresp),
+    .i_rlast(i_m_axi_host_rlast),
+    .i_cb_valid(enc_cb_valid),
+    .o_cb_ready(enc_cb_ready),
+    .i_cb(enc_cb),
+    .o_info_we(enc_info_we),
+    .o_info_side(enc_info_side),
+    .o_info_col(enc_info_col),
+    .o_info_data(enc_info_data),
+    .o_blk_valid(enc_blk_valid),
+    .i_blk_ready(enc_blk_ready),
+    .o_blk(enc_blk),
+    .o_blk_side(enc_blk_side),
+    .i_info_release(enc_info_release),
+    .i_info_release_side(enc_info_release_side),
+    .o_done_valid(enc_in_done_valid),
+    .i_done_ready(enc_in_done_ready),
+    .o_done(enc_in_done)
+  );
+
+  // LDPC encoding into the codeword buffer
+  ym_enc_core #(
+    .Z_MAX(Z_MAX)
+  ) u_enc_core (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_srst_quiesce(enc_srst_quiesce),
+    .i_srst_clear(enc_srst_clear),
+    .i_info_we(enc_info_we),
+    .i_info_side(enc_info_side),
+    .i_info_col(enc_info_col),
+    .i_info_data(enc_info_data),
+    .i_blk_valid(enc_blk_valid),
+    .o_blk_ready(enc_blk_ready),
+    .i_blk(enc_blk),
+    .i_blk_side(enc_blk_side),
+    .o_info_release(enc_info_release),
+    .o_info_release_side(enc_info_release_side),
+    .o_cw_valid(enc_cw_valid),
+    .i_cw_ready(enc_cw_ready),
+    .o_cw(enc_cw),
+    .o_cw_side(enc_cw_side),
+    .i_cw_release(enc_cw_release),
+    .i_cw_release_side(enc_cw_release_side),
+    .i_cw_rd_en(enc_cw_rd_en),
+    .i_cw_rd_side(enc_cw_rd_side),
+    .i_cw_rd_word(enc_cw_rd_word),
+    .o_cw_rd_data(enc_cw_rd_data)
+  );
+
+  // Bit selection and interleaving
+  ym_enc_rm #(
+    .Z_MAX(Z_MAX)
+  ) u_enc_rm (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_srst_quiesce(enc_srst_quiesce),
+    .i_srst_clear(enc_srst_clear),
+    .i_cw_valid(enc_cw_valid),
+    .o_cw_ready(enc_cw_ready),
+    .i_cw(enc_cw),
+    .i_cw_side(enc_cw_side),
+    .o_cw_release(enc_cw_release),
+    .o_cw_release_side(enc_cw_release_side),
+    .o_cw_rd_en(enc_cw_rd_en),
+    .o_cw_rd_side(enc_cw_rd_side),
+    .o_cw_rd_word(enc_cw_rd_word),
+    .i_cw_rd_data(enc_cw_rd_data),
+    .o_bits_valid(enc_bits_valid),
+    .i_bits_ready(enc_bits_ready),
+    .o_bits_data(enc_bits_data),
+    .o_bits_count(enc_bits_count),
+    .o_bits_blk_last(enc_bits_blk_last),
+    .o_bits_tb_last(enc_bits_tb_last),
+    .o_perf_block(enc_perf_block)
+  );
+
+  // Concatenation and write-out of the encoded bits
+  ym_enc_out u_enc_out (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_srst_quiesce(enc_srst_quiesce),
+    .i_srst_clear(enc_srst_clear),
+    .o_axi_idle(enc_out_axi_idle),
+    .i_tb_valid(tb_enc_out_valid),
+    .o_tb_ready(tb_enc_out_ready),
+    .i_tb(tb_enc_out),
+    .i_bits_valid(enc_bits_valid),
+    .o_bits_ready(enc_bits_ready),
+    .i_bits_data(enc_bits_data),
+    .i_bits_count(enc_bits_count),
+    .i_bits_blk_last(enc_bits_blk_last),
+    .i_bits_tb_last(enc_bits_tb_last),
+    .o_awvalid(enc_out_awvalid),
+    .i_awready(enc_out_awready),
+    .o_awaddr(enc_out_awaddr),
+    .o_awlen(enc_out_awlen),
+    .o_wvalid(enc_out_wvalid),
+    .i_wready(enc_out_wready),
+    .o_wdata(enc_out_wdata),
+    .o_wstrb(enc_out_wstrb),
+    .o_wlast(enc_out_wlast),
+    .i_bvalid(enc_out_bvalid),
+    .o_bready(enc_out_bready),
+    .i_bresp(enc_out_bresp),
+    .o_done_valid(enc_out_done_valid),
+    .i_done_ready(enc_out_done_ready),
+    .o_done(enc_out_done)
+  );
+
+
+  // Host write sources in arbiter order
+  localparam int unsigned HOST_WR_SOURCES = 5;
+  localparam logic [AXI_ID_W-1:0] HOST_WR_IDS[HOST_WR_SOURCES] = '{
+      HOST_ID_OUT,
+      HOST_ID_CMPL,
+      HOST_ID_SOFT,
+      HOST_ID_ENC_OUT,
+      HOST_ID_ENC_CMPL
+  };
+
+  logic [HOST_WR_SOURCES-1:0] host_wr_block;
+  logic [HOST_WR_SOURCES-1:0] host_wr_awvalid;
+  logic [HOST_WR_SOURCES-1:0] host_wr_awready;
+  logic [AXI_ADDR_W-1:0] host_wr_awaddr[HOST_WR_SOURCES];
+  logic [AXI_LEN_W-1:0] host_wr_awlen[HOST_WR_SOURCES];
+  logic [HOST_WR_SOURCES-1:0] host_wr_wvalid;
+  logic [HOST_WR_SOURCES-1:0] host_wr_wready;
+  logic [AXI_DATA_W-1:0] host_wr_wdata[HOST_WR_SOURCES];
+  logic [AXI_STRB_W-1:0] host_wr_wstrb[HOST_WR_SOURCES];
+  logic [HOST_WR_SOURCES-1:0] host_wr_wlast;
+  logic [HOST_WR_SOURCES-1:0] host_wr_bvalid;
+  logic [HOST_WR_SOURCES-1:0] host_wr_bready;
+  logic [1:0] host_wr_bresp[HOST_WR_SOURCES];
+
+  assign host_wr_block = {enc_srst_quiesce, enc_srst_quiesce, {3{srst_quiesce}}};
+  assign host_wr_awvalid = {enc_cmpl_awvalid, enc_out_awvalid, soft_awvalid, cmpl_awvalid, out_awvalid};
+  assign {enc_cmpl_awready, enc_out_awready, soft_awready, cmpl_awready, out_awready} = host_wr_awready;
+  assign host_wr_awaddr = '{out_awaddr, cmpl_awaddr, soft_awaddr, enc_out_awaddr, enc_cmpl_awaddr};
+  assign host_wr_awlen = '{out_awlen, cmpl_awlen, soft_awlen, enc_out_awlen, enc_cmpl_awlen};
+  assign host_wr_wvalid = {enc_cmpl_wvalid, enc_out_wvalid, soft_wvalid, cmpl_wvalid, out_wvalid};
+  assign {enc_cmpl_wready, enc_out_wready, soft_wready, cmpl_wready, out_wready} = host_wr_wready;
+  assign host_wr_wdata = '{out_wdata, cmpl_wdata, soft_wdata, enc_out_wdata, enc_cmpl_wdata};
+  assign host_wr_wstrb = '{out_wstrb, cmpl_wstrb, soft_wstrb, enc_out_wstrb, enc_cmpl_wstrb};
+  assign host_wr_wlast = {enc_cmpl_wlast, enc_out_wlast, soft_wlast, cmpl_wlast, out_wlast};
+  assign {enc_cmpl_bvalid, enc_out_bvalid, soft_bvalid, cmpl_bvalid, out_bvalid} = host_wr_bvalid;
+  assign host_wr_bready = {enc_cmpl_bready, enc_out_bready, soft_bready, cmpl_bready, out_bready};
+  assign out_bresp = host_wr_bresp[0];
+  assign cmpl_bresp = host_wr_bresp[1];
+  assign soft_bresp = host_wr_bresp[2];
+  assign enc_out_bresp = host_wr_bresp[3];
+  assign enc_cmpl_bresp = host_wr_bresp[4];
+
+  // Host write arbiter
+  ym_host_wr_arb #(
+    .SOURCES(HOST_WR_SOURCES),
+    .SOURCE_IDS(HOST_WR_IDS)
+  ) u_host_wr_arb (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_block(host_wr_block),
+    .i_awvalid(host_wr_awvalid),
+    .o_awready(host_wr_awready),
+    .i_awaddr(host_wr_awaddr),
+    .i_awlen(host_wr_awlen),
+    .i_wvalid(host_wr_wvalid),
+    .o_wready(host_wr_wready),
+    .i_wdata(host_wr_wdata),
+    .i_wstrb(host_wr_wstrb),
+    .i_wlast(host_wr_wlast),
+    .o_bvalid(host_wr_bvalid),
+    .i_bready(host_wr_bready),
+    .o_bresp(host_wr_bresp),
     .o_m_axi_host_awvalid(o_m_axi_host_awvalid),
     .i_m_axi_host_awready(i_m_axi_host_awready),
     .o_m_axi_host_awid(o_m_axi_host_awid),

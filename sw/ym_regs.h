@@ -27,6 +27,19 @@
 #define YM_REG_BUDGET_RESERVE   0x0B4u
 #define YM_REG_ITER_CYCLES(c)   (0x0C0u + 4u * (c))  /* c = 0 or 1, read-only */
 
+/* Encode direction registers */
+#define YM_REG_ENC_CONTROL      0x100u
+#define YM_REG_ENC_DESC_BASE_LO 0x120u
+#define YM_REG_ENC_DESC_BASE_HI 0x124u
+#define YM_REG_ENC_DESC_SIZE    0x128u
+#define YM_REG_ENC_DESC_PROD    0x12Cu
+#define YM_REG_ENC_DESC_CONS    0x130u
+#define YM_REG_ENC_CMPL_BASE_LO 0x140u
+#define YM_REG_ENC_CMPL_BASE_HI 0x144u
+#define YM_REG_ENC_CMPL_SIZE    0x148u
+#define YM_REG_ENC_CMPL_PROD    0x14Cu
+#define YM_REG_ENC_CMPL_CONS    0x150u
+
 /* Counters, 32 bits, cleared by any write */
 #define YM_REG_ERR_TAG          0x070u
 #define YM_REG_ERR_DESC         0x074u
@@ -41,10 +54,14 @@
 #define YM_REG_PERF_BUDGET_STOPS 0x0B8u
 #define YM_REG_ERR_DEADLINE     0x0BCu
 #define YM_REG_PERF_SOFT_BLOCKS 0x0C8u
+#define YM_REG_ENC_ERR_DESC     0x174u
+#define YM_REG_ENC_ERR_READ     0x178u
+#define YM_REG_ENC_ERR_WRITE    0x180u
+#define YM_REG_ENC_PERF_BLOCKS  0x190u
 
 /* Constant register values */
 #define YM_ID_VALUE             0x594D4C44u
-#define YM_VERSION_VALUE        0x00010003u
+#define YM_VERSION_VALUE        0x00010004u
 #define YM_VERSION_MAJOR_SHIFT  16
 #define YM_VERSION_MAJOR_MASK   0xFFFF0000u
 #define YM_VERSION_MINOR_MASK   0x0000FFFFu
@@ -57,19 +74,29 @@
 #define YM_BUILD_DEC_CORES_SHIFT     20
 #define YM_BUILD_DEC_CORES_MASK      0x00300000u
 
-/* CONTROL fields */
+/* CONTROL fields, decode direction */
 #define YM_CONTROL_ENABLE            (1u << 0)
 #define YM_CONTROL_SOFT_RESET        (1u << 1)
+
+/* ENC_CONTROL fields, encode direction */
+#define YM_ENC_CONTROL_ENABLE        (1u << 0)
+#define YM_ENC_CONTROL_SOFT_RESET    (1u << 1)
 
 /* STATUS fields */
 #define YM_STATUS_BUSY               (1u << 0)
 #define YM_STATUS_SRST               (1u << 1)
 #define YM_STATUS_RING_HALTED        (1u << 2)
 #define YM_STATUS_CMPL_WRITE_ERR     (1u << 3)
+#define YM_STATUS_ENC_BUSY           (1u << 4)
+#define YM_STATUS_ENC_SRST           (1u << 5)
+#define YM_STATUS_ENC_RING_HALTED    (1u << 6)
+#define YM_STATUS_ENC_CMPL_WRITE_ERR (1u << 7)
 
 /* Ring fields */
 #define YM_DESC_BASE_LO_MASK         0xFFFFFFC0u
 #define YM_CMPL_BASE_LO_MASK         0xFFFFFF00u
+#define YM_ENC_DESC_BASE_LO_MASK     0xFFFFFFC0u
+#define YM_ENC_CMPL_BASE_LO_MASK     0xFFFFFFC0u
 #define YM_RING_SIZE_MASK            0x0001FFFFu
 #define YM_RING_SIZE_MIN             1u
 #define YM_RING_SIZE_MAX             65536u
@@ -88,9 +115,11 @@
 #define YM_TIME_AFTER(a, b)          ((int32_t)((uint32_t)(a) - (uint32_t)(b)) > 0)
 
 /*
- * A size write outside YM_RING_SIZE_MIN to YM_RING_SIZE_MAX, and a DESC_PROD
- * or CMPL_CONS write not below the ring size, is ignored. Partial writes
- * merge the strobed bytes into the old value before these checks.
+ * A size write outside YM_RING_SIZE_MIN to YM_RING_SIZE_MAX, and a producer
+ * or consumer index write not below the ring size, is ignored. Partial
+ * writes merge the strobed bytes into the old value before these checks.
+ * An index write of a direction is also ignored while its soft reset is in
+ * progress, so write the indices only after the SOFT_RESET bit reads 0.
  */
 
 /* Interrupt causes, same bits in IRQ_STATUS and IRQ_ENABLE */
@@ -99,7 +128,10 @@
 #define YM_IRQ_RING_HALT             (1u << 2)
 #define YM_IRQ_CMPL_WRITE_ERR        (1u << 3)
 #define YM_IRQ_DEADLINE              (1u << 4)
-#define YM_IRQ_ALL                   0x0000001Fu
+#define YM_IRQ_ENC_CMPL              (1u << 5)
+#define YM_IRQ_ENC_RING_HALT         (1u << 6)
+#define YM_IRQ_ENC_CMPL_WRITE_ERR    (1u << 7)
+#define YM_IRQ_ALL                   0x000000FFu
 
 /* Descriptor layout, byte offsets of little-endian fields */
 #define YM_DESC_BYTES                64u
@@ -185,6 +217,39 @@
 /* Per-block status byte */
 #define YM_CB_STATUS_CRC_OK          (1u << 7)
 #define YM_CB_STATUS_ITERS_MASK      0x7Fu
+
+/* Encode descriptor layout, byte offsets of little-endian fields */
+#define YM_ENC_DESC_BYTES            64u
+#define YM_ENC_DESC_TAG              0u   /* 16 bits */
+#define YM_ENC_DESC_FLAGS            2u   /* bg2 and lbrm, as YM_DESC_FLAG_* */
+#define YM_ENC_DESC_MOD              3u   /* qm and nl, as in the decode descriptor */
+#define YM_ENC_DESC_RV               4u   /* bits 1:0 */
+#define YM_ENC_DESC_TBS              8u   /* 24 bits in a 32-bit word */
+#define YM_ENC_DESC_G                12u  /* 32 bits, output bits */
+#define YM_ENC_DESC_TBS_LBRM         16u  /* 32 bits */
+#define YM_ENC_DESC_OUT_ADDR         24u  /* 64 bits, 64-byte aligned */
+#define YM_ENC_DESC_TB_ADDR          32u  /* 64 bits, 64-byte aligned */
+#define YM_ENC_DESC_COOKIE           40u  /* 64 bits */
+#define YM_ENC_ADDR_ALIGN            64u
+
+/* Encode completion entry layout, one 64-byte beat */
+#define YM_ENC_CMPL_BYTES            64u
+#define YM_ENC_CMPL_TAG              0u   /* 16 bits */
+#define YM_ENC_CMPL_FLAGS            2u
+#define YM_ENC_CMPL_NUM_CB           4u   /* 16 bits, 0 on desc_err */
+#define YM_ENC_CMPL_COOKIE           8u   /* 64 bits */
+
+/* Encode completion byte 2 flags */
+#define YM_ENC_CMPL_FLAG_DESC_ERR    (1u << 0)
+#define YM_ENC_CMPL_FLAG_READ_ERR    (1u << 1)
+#define YM_ENC_CMPL_FLAG_OUT_ERR     (1u << 3)
+
+/*
+ * Encoded output: G bits from out_addr, the first bit in the most
+ * significant bit of byte 0, padded with 0 to a whole byte.
+ */
+#define YM_ENC_OUT_BYTES(g)          (((g) + 7u) / 8u)
+#define YM_ENC_OUT_BEATS(g)          (((g) + 511u) / 512u)
 
 /* HARQ process header */
 #define YM_HARQ_HDR_BYTES            2560u

@@ -4,6 +4,7 @@ module ym_desc_fetch
   import ym_pkg::*;
 #(
   parameter int unsigned DEPTH = 4,
+  parameter logic [AXI_ID_W-1:0] ARID = HOST_ID_DESC,
   localparam int unsigned CNT_W = $clog2(DEPTH + 1)
 ) (
   input  logic i_clk,
@@ -200,7 +201,7 @@ module ym_desc_fetch
   );
 
   assign o_m_axi_host_arvalid = arvalid_r;
-  assign o_m_axi_host_arid = HOST_ID_DESC;
+  assign o_m_axi_host_arid = ARID;
   assign o_m_axi_host_araddr = araddr_r;
   assign o_m_axi_host_arlen = '0;
   assign o_m_axi_host_arsize = AXI_SIZE_64B;
@@ -228,7 +229,7 @@ module ym_desc_fetch
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fifo_push |-> fifo_ready);
   a_no_stray_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    beat_done |-> pending_r != '0 && i_m_axi_host_rid == HOST_ID_DESC && i_m_axi_host_rlast);
+    beat_done |-> pending_r != '0 && i_m_axi_host_rid == ARID && i_m_axi_host_rlast);
   a_entry_addr :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) can_issue |-> entry_addr == full_addr);
   a_in_flight_bound :

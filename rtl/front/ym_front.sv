@@ -114,6 +114,31 @@ module ym_front
   output logic o_srst_clear,
   input  logic i_axi_idle,
 
+  // Encode ring registers
+  output logic o_enc_enable,
+  output logic [AXI_ADDR_W-1:0] o_enc_desc_base,
+  output logic [16:0] o_enc_desc_size,
+  output logic [15:0] o_enc_desc_prod,
+  output logic [AXI_ADDR_W-1:0] o_enc_cmpl_base,
+  output logic [16:0] o_enc_cmpl_size,
+  output logic [15:0] o_enc_cmpl_cons,
+  output logic o_enc_srst_request,
+  input  logic i_enc_srst_active,
+  input  logic i_enc_srst_clear,
+  input  logic i_enc_busy,
+  input  logic i_enc_halted,
+  input  logic [15:0] i_enc_desc_cons,
+  input  logic [15:0] i_enc_cmpl_prod,
+
+  // Encode events
+  input  logic i_enc_cmpl_event,
+  input  logic i_enc_cmpl_write_err,
+  input  logic i_enc_halt_event,
+  input  logic i_enc_desc_err_event,
+  input  logic i_enc_read_err_event,
+  input  logic i_enc_out_err_event,
+  input  logic i_enc_perf_block,
+
   output logic o_irq
 );
 
@@ -204,6 +229,14 @@ module ym_front
     .o_time_load(o_time_load),
     .o_time_value(o_time_value),
     .o_reserve_unit(o_reserve_unit),
+    .o_enc_enable(o_enc_enable),
+    .o_enc_desc_base(o_enc_desc_base),
+    .o_enc_desc_size(o_enc_desc_size),
+    .o_enc_desc_prod(o_enc_desc_prod),
+    .o_enc_cmpl_base(o_enc_cmpl_base),
+    .o_enc_cmpl_size(o_enc_cmpl_size),
+    .o_enc_cmpl_cons(o_enc_cmpl_cons),
+    .o_enc_srst_request(o_enc_srst_request),
     .i_srst_active(srst_active),
     .i_srst_clear(srst_clear),
     .i_busy(busy),
@@ -226,6 +259,19 @@ module ym_front
     .i_perf_soft_block(i_perf_soft_block),
     .i_budget_stop_event(budget_stop_event),
     .i_deadline_event(deadline_event),
+    .i_enc_srst_active(i_enc_srst_active),
+    .i_enc_srst_clear(i_enc_srst_clear),
+    .i_enc_busy(i_enc_busy),
+    .i_enc_halted(i_enc_halted),
+    .i_enc_desc_cons(i_enc_desc_cons),
+    .i_enc_cmpl_prod(i_enc_cmpl_prod),
+    .i_enc_cmpl_event(i_enc_cmpl_event),
+    .i_enc_cmpl_write_err(i_enc_cmpl_write_err),
+    .i_enc_halt_event(i_enc_halt_event),
+    .i_enc_desc_err_event(i_enc_desc_err_event),
+    .i_enc_read_err_event(i_enc_read_err_event),
+    .i_enc_out_err_event(i_enc_out_err_event),
+    .i_enc_perf_block(i_enc_perf_block),
     .o_irq(o_irq)
   );
 

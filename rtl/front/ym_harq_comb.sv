@@ -90,6 +90,10 @@ module ym_harq_comb
   logic [15:0] blk_off_r;
   logic [3:0] base_lo_r;
   logic [CB_COLS-1:0] rem_r;
+  logic [COL_W-1:0] col_r;
+  logic need_new_r;
+  logic need_st_r;
+  logic rx_col_r;
   logic [CB_COLS-1:0] drained_r;
   logic [CB_COLS-1:0] stored_r;
   logic [CB_COLS-1:0] rx_r;
@@ -102,12 +106,10 @@ module ym_harq_comb
   logic blk_last;
   logic [CB_COLS-1:0] stored_in;
   logic [CB_COLS-1:0] union_in;
-  logic [COL_W-1:0] col;
-  logic [CB_COLS-1:0] col_onehot;
+  logic [COL_W-1:0] next_col;
+  logic [CB_COLS-1:0] next_onehot;
   logic last_col;
   logic last_word;
-  logic need_new;
-  logic need_st;
   logic need_wr;
   logic fire;
   logic ch_ready;
@@ -135,17 +137,19 @@ module ym_harq_comb
   assign o_drain_blk_ready = blk_take;
   assign o_map_ready = blk_take && harq_en_r;
 
-  // Lowest column still to send
+  // Look ahead to the lowest column after the current one
+  // The current column and its needs are registers, so that the column search
+  // stays off the handshake and the unpack shift behind it.
   always_comb begin
-    col = '0;
+    next_col = '0;
     for (int c = CB_COLS - 1; c >= 0; c--) begin
-      if (rem_r[c]) col = COL_W'(c);
+      if (rem_r[c]) next_col = COL_W'(c);
     end
-    col_onehot = '0;
-    col_onehot[col] = 1'b1;
+    next_onehot = '0;
+    next_onehot[next_col] = 1'b1;
   end
 
-  assign last_col = ((rem_r & ~col_onehot) == '0);
+  assign last_col = (rem_r == '0);
   assign last_word = ({1'b0, word_r} == col_words_r - 1'b1);
   // Column maps widened to the index range, so every index is in bounds
   localparam int unsigned COL_SPAN = 1 << COL_W;
@@ -156,16 +160,14 @@ module ym_harq_comb
   assign drained_span = COL_SPAN'(drained_r);
   assign stored_span = COL_SPAN'(stored_r);
   assign rx_span = COL_SPAN'(rx_r);
-  assign need_new = drained_span[col];
-  assign need_st = stored_span[col];
-  assign need_wr = rx_span[col] && harq_en_r;
+  assign need_wr = rx_col_r && harq_en_r;
 
   assign fire = (state_r == CB_COLUMNS)
-                && (!need_new || i_drain_word_valid)
-                && (!need_st || st_valid)
+                && (!need_new_r || i_drain_word_valid)
+                && (!need_st_r || st_valid)
                 && ch_ready
                 && (!need_wr || wr_ready);
-  assign o_drain_word_ready = fire && need_new;
+  assign o_drain_word_ready = fire && need_new_r;
 
   // Stored words, unpacked when the buffer is companded
   ym_harq_unpack u_unpack (
@@ -174,8 +176,8 @@ module ym_harq_comb
     .i_clr(i_clr),
     .i_compand(compand_r),
     .i_col_beats(col_beats_r),
-    .i_active((state_r == CB_COLUMNS) && need_st),
-    .i_take(fire && need_st),
+    .i_active((state_r == CB_COLUMNS) && need_st_r),
+    .i_take(fire && need_st_r),
     .i_take_last(last_word),
     .i_beat_valid(i_beat_valid),
     .o_beat_ready(o_beat_ready),
@@ -185,11 +187,11 @@ module ym_harq_comb
   );
 
   // Combine with saturation
-  assign new_word = need_new ? i_drain_word.data : '0;
+  assign new_word = need_new_r ? i_drain_word.data : '0;
   always_comb begin
     for (int l = 0; l < WORD_POS; l++) begin
       sum_word[l*LLR_W+:LLR_W] = sat_llr(
-          16'($signed(need_st ? st_word[l*LLR_W+:LLR_W] : 8'd0)) + 16'($signed(new_word[l*LLR_W+:LLR_W])));
+          16'($signed(need_st_r ? st_word[l*LLR_W+:LLR_W] : 8'd0)) + 16'($signed(new_word[l*LLR_W+:LLR_W])));
     end
   end
 
@@ -210,7 +212,7 @@ module ym_harq_comb
         end
         CB_BLOCK: begin
           if (blk_take) begin
-            rem_r <= union_in | kernel_mask_r;
+            rem_r <= (union_in | kernel_mask_r) & ~CB_COLS'(1);
             word_r <= '0;
             state_r <= CB_COLUMNS;
           end
@@ -219,7 +221,7 @@ module ym_harq_comb
           if (fire) begin
             if (last_word) begin
               word_r <= '0;
-              rem_r <= rem_r & ~col_onehot;
+              rem_r <= rem_r & ~next_onehot;
               if (last_col) begin
                 blk_r <= blk_r + 1'b1;
                 state_r <= blk_last ? (harq_en_r ? CB_END : CB_IDLE) : CB_BLOCK;
@@ -234,6 +236,22 @@ module ym_harq_comb
         end
         default: state_r <= CB_IDLE;
       endcase
+    end
+  end
+
+  // Step to the next column and its needs
+  // Column 0 is a kernel column of both graphs, so every block starts there.
+  always_ff @(posedge i_clk) begin
+    if (blk_take) begin
+      col_r <= '0;
+      need_new_r <= 1'b1;
+      need_st_r <= stored_in[0];
+      rx_col_r <= i_drain_blk.rx_map[0];
+    end else if ((state_r == CB_COLUMNS) && fire && last_word) begin
+      col_r <= next_col;
+      need_new_r <= drained_span[next_col];
+      need_st_r <= stored_span[next_col];
+      rx_col_r <= rx_span[next_col];
     end
   end
 
@@ -305,7 +323,7 @@ module ym_harq_comb
 
   always_comb begin
     ch_word.data = sum_word;
-    ch_word.col = col;
+    ch_word.col = col_r;
     ch_word.word = word_r;
     ch_word.col_last = last_word;
     ch_word.blk_last = last_word && last_col;
@@ -332,8 +350,8 @@ module ym_harq_comb
   logic [WR_W-1:0] wr_in;
   logic [WR_W-1:0] wr_out;
 
-  assign col_off = 10'(col) * 10'(col_beats_r);
-  assign run_end = !rx_span[col + 1'b1];
+  assign col_off = 10'(col_r) * 10'(col_beats_r);
+  assign run_end = !rx_span[col_r + 1'b1];
   assign wr_push = (fire && need_wr) || (state_r == CB_END);
   assign wr_in = {sum_word, blk_off_r, base_lo_r, col_off, last_word, run_end, compand_r,
                   col_beats_r, slot_r, state_r == CB_END};
@@ -359,12 +377,12 @@ module ym_harq_comb
   a_drain_col :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
     o_drain_word_ready && !i_clr
-      |-> (i_drain_word.col == col) && (i_drain_word.word == word_r)
+      |-> (i_drain_word.col == col_r) && (i_drain_word.word == word_r)
           && (i_drain_word.col_last == last_word));
   a_drain_blk_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
     o_drain_word_ready && i_drain_word.blk_last && !i_clr
-      |-> ((rem_r & ~col_onehot & drained_r) == '0));
+      |-> ((rem_r & drained_r) == '0));
   a_blk_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
     blk_take && !i_clr
@@ -374,9 +392,11 @@ module ym_harq_comb
     o_ch_blk_valid && !i_ch_blk_ready && !i_clr |=> o_ch_blk_valid && $stable(
       o_ch_blk
   ));
-  a_words_in_range :
+  a_kernel_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr) blk_take && !i_clr |-> kernel_mask_r[0]);
+  a_cols_ascending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
-    (state_r == CB_COLUMNS) && !i_clr |-> rem_r != '0);
+    (state_r == CB_COLUMNS) && !i_clr |-> (COL_SPAN'(rem_r) & ((COL_SPAN'(2) << col_r) - 1'b1)) == '0);
 `endif
 
 endmodule

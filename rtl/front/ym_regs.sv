@@ -46,6 +46,16 @@ module ym_regs
   output logic [TIME_W-1:0] o_time_value,
   output logic [RESV_UNIT_W-1:0] o_reserve_unit,
 
+  // Encode ring configuration
+  output logic o_enc_enable,
+  output logic [AXI_ADDR_W-1:0] o_enc_desc_base,
+  output logic [16:0] o_enc_desc_size,
+  output logic [15:0] o_enc_desc_prod,
+  output logic [AXI_ADDR_W-1:0] o_enc_cmpl_base,
+  output logic [16:0] o_enc_cmpl_size,
+  output logic [15:0] o_enc_cmpl_cons,
+  output logic o_enc_srst_request,
+
   input  logic i_srst_active,
   input  logic i_srst_clear,
   input  logic i_busy,
@@ -70,10 +80,25 @@ module ym_regs
   input  logic i_budget_stop_event,
   input  logic i_deadline_event,
 
+  // Encode direction state and events
+  input  logic i_enc_srst_active,
+  input  logic i_enc_srst_clear,
+  input  logic i_enc_busy,
+  input  logic i_enc_halted,
+  input  logic [15:0] i_enc_desc_cons,
+  input  logic [15:0] i_enc_cmpl_prod,
+  input  logic i_enc_cmpl_event,
+  input  logic i_enc_cmpl_write_err,
+  input  logic i_enc_halt_event,
+  input  logic i_enc_desc_err_event,
+  input  logic i_enc_read_err_event,
+  input  logic i_enc_out_err_event,
+  input  logic i_enc_perf_block,
+
   output logic o_irq
 );
 
-  localparam int unsigned NUM_COUNTERS = 13;
+  localparam int unsigned NUM_COUNTERS = 17;
   localparam int unsigned CNT_ERR_TAG = 0;
   localparam int unsigned CNT_ERR_DESC = 1;
   localparam int unsigned CNT_ERR_LENGTH = 2;
@@ -87,6 +112,10 @@ module ym_regs
   localparam int unsigned CNT_PERF_BUDGET_STOPS = 10;
   localparam int unsigned CNT_ERR_DEADLINE = 11;
   localparam int unsigned CNT_PERF_SOFT_BLOCKS = 12;
+  localparam int unsigned CNT_ENC_ERR_DESC = 13;
+  localparam int unsigned CNT_ENC_ERR_READ = 14;
+  localparam int unsigned CNT_ENC_ERR_WRITE = 15;
+  localparam int unsigned CNT_ENC_PERF_BLOCKS = 16;
   localparam int unsigned MAX_CORES = 2;
   localparam logic [16:0] RING_MAX = 17'd65536;
 
@@ -116,6 +145,10 @@ module ym_regs
       CNT_PERF_BUDGET_STOPS: return REG_PERF_BUDGET_STOPS;
       CNT_ERR_DEADLINE: return REG_ERR_DEADLINE;
       CNT_PERF_SOFT_BLOCKS: return REG_PERF_SOFT_BLOCKS;
+      CNT_ENC_ERR_DESC: return REG_ENC_ERR_DESC;
+      CNT_ENC_ERR_READ: return REG_ENC_ERR_READ;
+      CNT_ENC_ERR_WRITE: return REG_ENC_ERR_WRITE;
+      CNT_ENC_PERF_BLOCKS: return REG_ENC_PERF_BLOCKS;
       default: return REG_PERF_BUSY;
     endcase
   endfunction
@@ -152,6 +185,14 @@ module ym_regs
   logic [IRQ_W-1:0] irq_enable_r;
   logic write_err_r;
   logic [RESV_UNIT_W-1:0] reserve_r;
+  logic enc_enable_r;
+  logic [AXI_ADDR_W-1:0] enc_desc_base_r;
+  logic [16:0] enc_desc_size_r;
+  logic [15:0] enc_desc_prod_r;
+  logic [AXI_ADDR_W-1:0] enc_cmpl_base_r;
+  logic [16:0] enc_cmpl_size_r;
+  logic [15:0] enc_cmpl_cons_r;
+  logic enc_write_err_r;
   logic [31:0] counter_r [NUM_COUNTERS];
 
   logic do_write;
@@ -174,8 +215,8 @@ module ym_regs
   end
 
   // Hold address and data until both halves of a write are in
-  assign o_s_axil_awready = up_r && !aw_full_r && !i_srst_active;
-  assign o_s_axil_wready = up_r && !w_full_r && !i_srst_active;
+  assign o_s_axil_awready = up_r && !aw_full_r;
+  assign o_s_axil_wready = up_r && !w_full_r;
   assign do_write = aw_full_r && w_full_r && !bvalid_r;
 
   always_ff @(posedge i_clk) begin
@@ -213,6 +254,9 @@ module ym_regs
     irq_set[IRQ_RING_HALT] = i_halt_event;
     irq_set[IRQ_CMPL_WRITE_ERR] = i_cmpl_write_err;
     irq_set[IRQ_DEADLINE] = i_deadline_event;
+    irq_set[IRQ_ENC_CMPL] = i_enc_cmpl_event;
+    irq_set[IRQ_ENC_RING_HALT] = i_enc_halt_event;
+    irq_set[IRQ_ENC_CMPL_WRITE_ERR] = i_enc_cmpl_write_err;
     irq_clear = '0;
     if (do_write && waddr == REG_IRQ_STATUS && wstrb[0]) irq_clear = wdata[IRQ_W-1:0];
   end
@@ -240,6 +284,10 @@ module ym_regs
     count_step[CNT_PERF_BUDGET_STOPS] = {1'b0, i_budget_stop_event};
     count_step[CNT_ERR_DEADLINE] = {1'b0, i_deadline_event};
     count_step[CNT_PERF_SOFT_BLOCKS] = {1'b0, i_perf_soft_block};
+    count_step[CNT_ENC_ERR_DESC] = {1'b0, i_enc_desc_err_event};
+    count_step[CNT_ENC_ERR_READ] = {1'b0, i_enc_read_err_event};
+    count_step[CNT_ENC_ERR_WRITE] = 2'(i_enc_out_err_event) + 2'(i_enc_cmpl_write_err);
+    count_step[CNT_ENC_PERF_BLOCKS] = {1'b0, i_enc_perf_block};
   end
 
   // Update the register file
@@ -256,11 +304,21 @@ module ym_regs
       irq_enable_r <= '0;
       write_err_r <= 1'b0;
       reserve_r <= '0;
+      enc_enable_r <= 1'b0;
+      enc_desc_base_r <= '0;
+      enc_desc_size_r <= 17'd1;
+      enc_desc_prod_r <= '0;
+      enc_cmpl_base_r <= '0;
+      enc_cmpl_size_r <= 17'd1;
+      enc_cmpl_cons_r <= '0;
+      enc_write_err_r <= 1'b0;
       for (int c = 0; c < NUM_COUNTERS; c++) counter_r[c] <= '0;
     end else begin
       irq_status_r <= (irq_status_r & ~irq_clear) | irq_set;
       if (i_cmpl_write_err) write_err_r <= 1'b1;
       else if (i_srst_clear) write_err_r <= 1'b0;
+      if (i_enc_cmpl_write_err) enc_write_err_r <= 1'b1;
+      else if (i_enc_srst_clear) enc_write_err_r <= 1'b0;
 
       for (int c = 0; c < NUM_COUNTERS; c++) begin
         if (do_write && waddr == counter_addr(c)) begin
@@ -270,7 +328,9 @@ module ym_regs
         end
       end
 
-      // Take ring sizes of 1 to 65536 and indices below the size, and ignore other values
+      // Take ring sizes of 1 to 65536 and indices below the size, and ignore other values.
+      // Drop the index writes of a direction in soft reset, so that its indices read 0 after
+      // the clear whatever the cycle of the write.
       if (do_write) begin
         case (waddr)
           REG_CONTROL: if (wstrb[0]) enable_r <= wdata[0];
@@ -282,7 +342,7 @@ module ym_regs
             end
           end
           REG_DESC_PROD: begin
-            if (merge(32'(desc_prod_r), wdata, wstrb) < 32'(desc_size_r)) begin
+            if (!i_srst_active && merge(32'(desc_prod_r), wdata, wstrb) < 32'(desc_size_r)) begin
               desc_prod_r <= 16'(merge(32'(desc_prod_r), wdata, wstrb));
             end
           end
@@ -294,25 +354,64 @@ module ym_regs
             end
           end
           REG_CMPL_CONS: begin
-            if (merge(32'(cmpl_cons_r), wdata, wstrb) < 32'(cmpl_size_r)) begin
+            if (!i_srst_active && merge(32'(cmpl_cons_r), wdata, wstrb) < 32'(cmpl_size_r)) begin
               cmpl_cons_r <= 16'(merge(32'(cmpl_cons_r), wdata, wstrb));
             end
           end
           REG_IRQ_ENABLE: if (wstrb[0]) irq_enable_r <= wdata[IRQ_W-1:0];
           REG_BUDGET_RESERVE: reserve_r <= RESV_UNIT_W'(merge(32'(reserve_r), wdata, wstrb));
+          REG_ENC_CONTROL: if (wstrb[0]) enc_enable_r <= wdata[ENC_CONTROL_ENABLE];
+          REG_ENC_DESC_BASE_LO: begin
+            enc_desc_base_r[31:0] <= merge(enc_desc_base_r[31:0], wdata, wstrb) & ~32'h3F;
+          end
+          REG_ENC_DESC_BASE_HI: enc_desc_base_r[63:32] <= merge(enc_desc_base_r[63:32], wdata, wstrb);
+          REG_ENC_DESC_SIZE: begin
+            if (ring_size_ok(merge(32'(enc_desc_size_r), wdata, wstrb))) begin
+              enc_desc_size_r <= 17'(merge(32'(enc_desc_size_r), wdata, wstrb));
+            end
+          end
+          REG_ENC_DESC_PROD: begin
+            if (!i_enc_srst_active
+                && merge(32'(enc_desc_prod_r), wdata, wstrb) < 32'(enc_desc_size_r)) begin
+              enc_desc_prod_r <= 16'(merge(32'(enc_desc_prod_r), wdata, wstrb));
+            end
+          end
+          REG_ENC_CMPL_BASE_LO: begin
+            enc_cmpl_base_r[31:0] <= merge(enc_cmpl_base_r[31:0], wdata, wstrb) & ~32'h3F;
+          end
+          REG_ENC_CMPL_BASE_HI: enc_cmpl_base_r[63:32] <= merge(enc_cmpl_base_r[63:32], wdata, wstrb);
+          REG_ENC_CMPL_SIZE: begin
+            if (ring_size_ok(merge(32'(enc_cmpl_size_r), wdata, wstrb))) begin
+              enc_cmpl_size_r <= 17'(merge(32'(enc_cmpl_size_r), wdata, wstrb));
+            end
+          end
+          REG_ENC_CMPL_CONS: begin
+            if (!i_enc_srst_active
+                && merge(32'(enc_cmpl_cons_r), wdata, wstrb) < 32'(enc_cmpl_size_r)) begin
+              enc_cmpl_cons_r <= 16'(merge(32'(enc_cmpl_cons_r), wdata, wstrb));
+            end
+          end
           default: ;
         endcase
       end
 
-      // Clear the ring indices at the end of a soft reset
+      // Clear the ring indices of a direction at the end of its soft reset
       if (i_srst_clear) begin
         desc_prod_r <= '0;
         cmpl_cons_r <= '0;
       end
+      if (i_enc_srst_clear) begin
+        enc_desc_prod_r <= '0;
+        enc_cmpl_cons_r <= '0;
+      end
     end
   end
 
-  assign o_srst_request = do_write && (waddr == REG_CONTROL) && wstrb[0] && wdata[1];
+  // Start a soft reset only when none is in progress, so that setting SOFT_RESET again while
+  // it reads 1 does nothing
+  assign o_srst_request = do_write && (waddr == REG_CONTROL) && wstrb[0] && wdata[1] && !i_srst_active;
+  assign o_enc_srst_request = do_write && (waddr == REG_ENC_CONTROL) && wstrb[0]
+                           && wdata[ENC_CONTROL_SOFT_RESET] && !i_enc_srst_active;
 
   // Load the outside time counter with the written bytes merged over its current value
   assign o_time_load = do_write && (waddr == REG_TIME);
@@ -333,7 +432,13 @@ module ym_regs
         read_value[21:20] = 2'(DEC_CORES);
       end
       REG_CONTROL: read_value = {30'd0, i_srst_active, enable_r};
-      REG_STATUS: read_value = {28'd0, write_err_r, i_halted, i_srst_active, i_busy};
+      REG_STATUS: begin
+        read_value[3:0] = {write_err_r, i_halted, i_srst_active, i_busy};
+        read_value[STATUS_ENC_BUSY] = i_enc_busy;
+        read_value[STATUS_ENC_SRST] = i_enc_srst_active;
+        read_value[STATUS_ENC_RING_HALTED] = i_enc_halted;
+        read_value[STATUS_ENC_CMPL_WRITE_ERR] = enc_write_err_r;
+      end
       REG_DESC_BASE_LO: read_value = desc_base_r[31:0];
       REG_DESC_BASE_HI: read_value = desc_base_r[63:32];
       REG_DESC_SIZE: read_value = 32'(desc_size_r);
@@ -363,6 +468,24 @@ module ym_regs
       REG_ITER_CYCLES: read_value = 32'(iter_cycles[0]);
       REG_ITER_CYCLES + AXIL_ADDR_W'(4): read_value = 32'(iter_cycles[1]);
       REG_PERF_SOFT_BLOCKS: read_value = counter_r[CNT_PERF_SOFT_BLOCKS];
+      REG_ENC_CONTROL: begin
+        read_value[ENC_CONTROL_ENABLE] = enc_enable_r;
+        read_value[ENC_CONTROL_SOFT_RESET] = i_enc_srst_active;
+      end
+      REG_ENC_DESC_BASE_LO: read_value = enc_desc_base_r[31:0];
+      REG_ENC_DESC_BASE_HI: read_value = enc_desc_base_r[63:32];
+      REG_ENC_DESC_SIZE: read_value = 32'(enc_desc_size_r);
+      REG_ENC_DESC_PROD: read_value = 32'(enc_desc_prod_r);
+      REG_ENC_DESC_CONS: read_value = 32'(i_enc_desc_cons);
+      REG_ENC_CMPL_BASE_LO: read_value = enc_cmpl_base_r[31:0];
+      REG_ENC_CMPL_BASE_HI: read_value = enc_cmpl_base_r[63:32];
+      REG_ENC_CMPL_SIZE: read_value = 32'(enc_cmpl_size_r);
+      REG_ENC_CMPL_PROD: read_value = 32'(i_enc_cmpl_prod);
+      REG_ENC_CMPL_CONS: read_value = 32'(enc_cmpl_cons_r);
+      REG_ENC_ERR_DESC: read_value = counter_r[CNT_ENC_ERR_DESC];
+      REG_ENC_ERR_READ: read_value = counter_r[CNT_ENC_ERR_READ];
+      REG_ENC_ERR_WRITE: read_value = counter_r[CNT_ENC_ERR_WRITE];
+      REG_ENC_PERF_BLOCKS: read_value = counter_r[CNT_ENC_PERF_BLOCKS];
       default: ;
     endcase
   end
@@ -401,6 +524,13 @@ module ym_regs
   assign o_cmpl_size = cmpl_size_r;
   assign o_cmpl_cons = cmpl_cons_r;
   assign o_reserve_unit = reserve_r;
+  assign o_enc_enable = enc_enable_r;
+  assign o_enc_desc_base = enc_desc_base_r;
+  assign o_enc_desc_size = enc_desc_size_r;
+  assign o_enc_desc_prod = enc_desc_prod_r;
+  assign o_enc_cmpl_base = enc_cmpl_base_r;
+  assign o_enc_cmpl_size = enc_cmpl_size_r;
+  assign o_enc_cmpl_cons = enc_cmpl_cons_r;
   assign o_irq = |(irq_status_r & irq_enable_r);
 
 `ifndef SYNTHESIS
@@ -412,9 +542,18 @@ module ym_regs
     o_s_axil_rvalid && !i_s_axil_rready |=> o_s_axil_rvalid && $stable(
       o_s_axil_rdata
   ));
-  a_no_write_in_srst :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_srst_active |-> !o_s_axil_awready && !o_s_axil_wready);
+  a_indices_kept_in_srst :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_srst_active && !i_srst_clear |=> $stable(
+      desc_prod_r
+  ) && $stable(
+      cmpl_cons_r
+  ));
+  a_enc_indices_kept_in_srst :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_enc_srst_active && !i_enc_srst_clear |=> $stable(
+      enc_desc_prod_r
+  ) && $stable(
+      enc_cmpl_cons_r
+  ));
   a_build_cores :
   assert property (@(posedge i_clk) DEC_CORES inside {[1 : MAX_CORES]});
   a_irq_set_wins :

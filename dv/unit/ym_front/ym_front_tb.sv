@@ -16,6 +16,16 @@ module ym_front_tb;
   localparam int CMPL_RING = 5;
   localparam longint MAX_CYCLES = 3_000_000;
 
+  // Bit positions of the encode events
+  localparam int ENC_EVENTS = 7;
+  localparam int EV_CMPL = 0;
+  localparam int EV_CMPL_WRITE_ERR = 1;
+  localparam int EV_HALT = 2;
+  localparam int EV_DESC_ERR = 3;
+  localparam int EV_READ_ERR = 4;
+  localparam int EV_OUT_ERR = 5;
+  localparam int EV_PERF_BLOCK = 6;
+
   // Clock, reset and cycle count
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -71,6 +81,17 @@ module ym_front_tb;
   logic [TIME_W-1:0] time_count;
   logic [RESV_UNIT_W-1:0] reserve_unit;
   logic [15:0] iter_cycles[DEC_CORES];
+
+  // Encode direction as ym_front sees it
+  logic enc_enable, enc_srst_request, enc_srst_active, enc_srst_clear;
+  logic [AXI_ADDR_W-1:0] enc_desc_base, enc_cmpl_base;
+  logic [16:0] enc_desc_size, enc_cmpl_size;
+  logic [15:0] enc_desc_prod, enc_cmpl_cons;
+  logic enc_busy = 1'b0;
+  logic enc_halted = 1'b0;
+  logic [15:0] enc_desc_cons = '0;
+  logic [15:0] enc_cmpl_prod = '0;
+  logic [ENC_EVENTS-1:0] enc_events;
 
   ym_front #(
     .Z_MAX(Z_MAX),
@@ -167,6 +188,27 @@ module ym_front_tb;
     .o_srst_quiesce(srst_quiesce),
     .o_srst_clear(srst_clear),
     .i_axi_idle(axi_idle),
+    .o_enc_enable(enc_enable),
+    .o_enc_desc_base(enc_desc_base),
+    .o_enc_desc_size(enc_desc_size),
+    .o_enc_desc_prod(enc_desc_prod),
+    .o_enc_cmpl_base(enc_cmpl_base),
+    .o_enc_cmpl_size(enc_cmpl_size),
+    .o_enc_cmpl_cons(enc_cmpl_cons),
+    .o_enc_srst_request(enc_srst_request),
+    .i_enc_srst_active(enc_srst_active),
+    .i_enc_srst_clear(enc_srst_clear),
+    .i_enc_busy(enc_busy),
+    .i_enc_halted(enc_halted),
+    .i_enc_desc_cons(enc_desc_cons),
+    .i_enc_cmpl_prod(enc_cmpl_prod),
+    .i_enc_cmpl_event(enc_events[EV_CMPL]),
+    .i_enc_cmpl_write_err(enc_events[EV_CMPL_WRITE_ERR]),
+    .i_enc_halt_event(enc_events[EV_HALT]),
+    .i_enc_desc_err_event(enc_events[EV_DESC_ERR]),
+    .i_enc_read_err_event(enc_events[EV_READ_ERR]),
+    .i_enc_out_err_event(enc_events[EV_OUT_ERR]),
+    .i_enc_perf_block(enc_events[EV_PERF_BLOCK]),
     .o_irq(irq)
   );
 
@@ -602,6 +644,7 @@ module ym_front_tb;
   // Other units drain for a random time after the quiesce
   int idle_wait = 0;
   int min_drain = 1;
+  int quiesce_starts = 0;
   bit drained = 1'b0;
   always @(posedge clk) begin
     if (!srst_quiesce) drained = 1'b0;
@@ -609,6 +652,7 @@ module ym_front_tb;
       axi_idle <= 1'b1;
     end else if (srst_quiesce && !drained) begin
       drained = 1'b1;
+      quiesce_starts++;
       idle_wait = $urandom_range(200 + min_drain, min_drain);
       axi_idle <= 1'b0;
     end else if (idle_wait > 1) begin
@@ -656,6 +700,99 @@ module ym_front_tb;
   end
   assign tag_drop = tag_drop_r || tag_drop_force || (tag_drop_on_write && u_dut.u_regs.do_write);
   assign perf_soft_block = perf_soft_r || soft_pulse_force || (soft_pulse_on_write && u_dut.u_regs.do_write);
+
+  // Drive encode events from the tests, the traffic run or register writes
+  logic [ENC_EVENTS-1:0] enc_event_force = '0;
+  logic [ENC_EVENTS-1:0] enc_event_random;
+  logic [ENC_EVENTS-1:0] enc_event_on_write = '0;
+  int enc_event_count[ENC_EVENTS];
+  assign enc_events = enc_event_force | enc_event_random | (u_dut.u_regs.do_write ? enc_event_on_write : '0);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      enc_event_random <= '0;
+    end else begin
+      for (int i = 0; i < ENC_EVENTS; i++) if (enc_events[i]) enc_event_count[i]++;
+      enc_event_random[EV_CMPL] <= pulses_on && ($urandom_range(99) < 3);
+      enc_event_random[EV_CMPL_WRITE_ERR] <= pulses_on && ($urandom_range(999) < 1);
+      enc_event_random[EV_HALT] <= pulses_on && ($urandom_range(999) < 2);
+      enc_event_random[EV_DESC_ERR] <= pulses_on && ($urandom_range(99) < 2);
+      enc_event_random[EV_READ_ERR] <= pulses_on && ($urandom_range(99) < 2);
+      enc_event_random[EV_OUT_ERR] <= pulses_on && ($urandom_range(99) < 2);
+      enc_event_random[EV_PERF_BLOCK] <= pulses_on && ($urandom_range(99) < 5);
+    end
+  end
+
+  // Model the encode soft reset
+  int enc_srst_cycles = 40;
+  int enc_srst_wait = 0;
+  int enc_requests = 0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      enc_srst_active <= 1'b0;
+      enc_srst_clear <= 1'b0;
+      enc_srst_wait = 0;
+    end else begin
+      enc_srst_clear <= 1'b0;
+      if (enc_srst_request) begin
+        enc_requests++;
+        if (enc_srst_active) fail("encode soft-reset request while one is in progress");
+      end
+      if (enc_srst_clear) begin
+        enc_srst_active <= 1'b0;
+      end else if (enc_srst_active) begin
+        if (enc_srst_wait > 1) enc_srst_wait--;
+        else enc_srst_clear <= 1'b1;
+      end else if (enc_srst_request) begin
+        enc_srst_active <= 1'b1;
+        enc_srst_wait = enc_srst_cycles;
+      end
+    end
+  end
+
+  // Track the soft-reset phase ({clear, in progress}) of the cycle in which each register write
+  // takes effect, which is the cycle before its B response is offered. The decode phase is rebuilt
+  // from the CONTROL write and o_srst_clear rather than taken from the design.
+  bit dec_srst_on = 1'b0;
+  bit bvalid_prev = 1'b0;
+  longint enc_request_cycle = -1;
+  longint write_effect_cycle = 0;
+  logic [1:0] dec_phase_prev = '0;
+  logic [1:0] enc_phase_prev = '0;
+  logic [1:0] write_dec_phase = '0;
+  logic [1:0] write_enc_phase = '0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dec_srst_on = 1'b0;
+      bvalid_prev = 1'b0;
+      dec_phase_prev = '0;
+      enc_phase_prev = '0;
+    end else begin
+      if (s_bvalid && !bvalid_prev) begin
+        write_effect_cycle = cycle - 1;
+        write_dec_phase = dec_phase_prev;
+        write_enc_phase = enc_phase_prev;
+        if (s_awaddr[AXIL_ADDR_W-1:2] == REG_CONTROL[AXIL_ADDR_W-1:2] && s_wstrb[0] && s_wdata[1]
+            && !dec_phase_prev[0])
+          dec_srst_on = 1'b1;
+        if (s_awaddr[AXIL_ADDR_W-1:2] == REG_ENC_CONTROL[AXIL_ADDR_W-1:2] && s_wstrb[0] && s_wdata[1]
+            && !enc_phase_prev[0] && enc_request_cycle != cycle - 1)
+          fail("encode soft-reset request not in the cycle the ENC_CONTROL write takes effect");
+      end
+      if (enc_srst_request) enc_request_cycle = cycle;
+      if (srst_clear && !dec_srst_on) fail("decode soft-reset clear without a SOFT_RESET write");
+      dec_phase_prev = {srst_clear, dec_srst_on};
+      enc_phase_prev = {enc_srst_clear, enc_srst_active};
+      if (srst_clear) dec_srst_on = 1'b0;
+      bvalid_prev = s_bvalid;
+    end
+  end
+
+  // Flag any drop of the encode enable while a test watches it
+  bit enc_enable_watch = 1'b0;
+  always @(posedge clk) begin
+    if (enc_enable_watch && enc_enable !== 1'b1) fail("encode enable dropped by a CONTROL write");
+  end
 
   // Count statuses with the budget-stop bit
   int stop_count = 0;
@@ -730,22 +867,15 @@ module ym_front_tb;
       fail($sformatf("%s: register %03h reads %08h, expected %08h", what, addr, data, value));
   endtask
 
-  // Apply reset and access the slave in the first cycle after it
-  task automatic apply_reset();
-    logic [31:0] data;
-    rst_n <= 1'b0;
-    repeat (5) @(posedge clk);
-    if (s_awready || s_wready || s_arready || s_bvalid || s_rvalid || arvalid || c_awvalid
-        || c_wvalid || tb_ing_valid || tb_soft_valid || cb_valid || status_ready || soft_done_ready
-        || rready)
-      fail("ready or valid high in reset");
-    rst_n <= 1'b1;
+  // Offer a write and a read in the same cycle and complete both
+  task automatic access_together(input logic [AXIL_ADDR_W-1:0] write_addr, input logic [31:0] write_data,
+                                 input logic [AXIL_ADDR_W-1:0] read_addr, output logic [31:0] read_data);
     s_arvalid <= 1'b1;
-    s_araddr <= REG_ID;
+    s_araddr <= read_addr;
     s_awvalid <= 1'b1;
-    s_awaddr <= REG_IRQ_ENABLE;
+    s_awaddr <= write_addr;
     s_wvalid <= 1'b1;
-    s_wdata <= 32'h5;
+    s_wdata <= write_data;
     s_wstrb <= 4'hF;
     fork
       begin
@@ -754,7 +884,8 @@ module ym_front_tb;
         s_rready <= 1'b1;
         do @(posedge clk); while (!s_rvalid);
         s_rready <= 1'b0;
-        if (s_rdata != ID_VALUE) fail("read in the first cycle after reset");
+        read_data = s_rdata;
+        if (s_rresp != AXI_RESP_OKAY) fail("register read response");
       end
       begin
         do @(posedge clk); while (!s_awready);
@@ -768,6 +899,29 @@ module ym_front_tb;
     s_bready <= 1'b1;
     do @(posedge clk); while (!s_bvalid);
     s_bready <= 1'b0;
+    if (s_bresp != AXI_RESP_OKAY) fail("register write response");
+  endtask
+
+  // Wait for the clear of a soft reset and access the slave in the first cycle after it
+  task automatic access_after_clear(input bit encode, input logic [AXIL_ADDR_W-1:0] write_addr,
+                                    input logic [31:0] write_data, input logic [AXIL_ADDR_W-1:0] read_addr,
+                                    output logic [31:0] read_data);
+    do @(posedge clk); while (!(encode ? enc_srst_clear : srst_clear));
+    access_together(write_addr, write_data, read_addr, read_data);
+  endtask
+
+  // Apply reset and access the slave in the first cycle after it
+  task automatic apply_reset();
+    logic [31:0] data;
+    rst_n <= 1'b0;
+    repeat (5) @(posedge clk);
+    if (s_awready || s_wready || s_arready || s_bvalid || s_rvalid || arvalid || c_awvalid
+        || c_wvalid || tb_ing_valid || tb_soft_valid || cb_valid || status_ready || soft_done_ready
+        || rready || enc_srst_request)
+      fail("ready or valid high in reset");
+    rst_n <= 1'b1;
+    access_together(REG_IRQ_ENABLE, 32'h5, REG_ID, data);
+    if (data != ID_VALUE) fail("read in the first cycle after reset");
     axil_read(REG_IRQ_ENABLE, data);
     if (data != 32'h5) fail("write in the first cycle after reset");
     axil_write(REG_IRQ_ENABLE, 32'h0);
@@ -901,12 +1055,444 @@ module ym_front_tb;
     soft_block_count = 0;
   endtask
 
+  // Read an encode register and compare the output that carries it
+  task automatic expect_enc_reg(input logic [AXIL_ADDR_W-1:0] addr, input logic [31:0] value,
+                                input string what);
+    logic [31:0] port;
+    expect_reg(addr, value, what);
+    case (addr)
+      REG_ENC_CONTROL: port = {31'd0, enc_enable};
+      REG_ENC_DESC_BASE_LO: port = enc_desc_base[31:0];
+      REG_ENC_DESC_BASE_HI: port = enc_desc_base[63:32];
+      REG_ENC_DESC_SIZE: port = 32'(enc_desc_size);
+      REG_ENC_DESC_PROD: port = 32'(enc_desc_prod);
+      REG_ENC_CMPL_BASE_LO: port = enc_cmpl_base[31:0];
+      REG_ENC_CMPL_BASE_HI: port = enc_cmpl_base[63:32];
+      REG_ENC_CMPL_SIZE: port = 32'(enc_cmpl_size);
+      REG_ENC_CMPL_CONS: port = 32'(enc_cmpl_cons);
+      default: port = value;
+    endcase
+    if (addr == REG_ENC_CONTROL) port[ENC_CONTROL_SOFT_RESET] = value[ENC_CONTROL_SOFT_RESET];
+    if (port !== value)
+      fail($sformatf("%s: output of register %03h is %08h, expected %08h", what, addr, port, value));
+  endtask
+
+  // Raise encode events for some cycles
+  task automatic enc_pulse(input logic [ENC_EVENTS-1:0] which, input int cycles = 1);
+    enc_event_force <= which;
+    repeat (cycles) @(posedge clk);
+    enc_event_force <= '0;
+    @(posedge clk);
+  endtask
+
+  // Start an encode soft reset that keeps the enable and wait for its end
+  task automatic enc_soft_reset();
+    logic [31:0] data;
+    axil_read(REG_ENC_CONTROL, data);
+    axil_write(REG_ENC_CONTROL, data | (32'h1 << ENC_CONTROL_SOFT_RESET));
+    do axil_read(REG_ENC_CONTROL, data); while (data[ENC_CONTROL_SOFT_RESET]);
+  endtask
+
+  // Check the size rules of an encode ring
+  task automatic enc_size_test(input logic [AXIL_ADDR_W-1:0] addr, input string name);
+    axil_write(addr, 32'd0);
+    expect_enc_reg(addr, 32'd1, {name, " write of 0"});
+    axil_write(addr, 32'd65537);
+    expect_enc_reg(addr, 32'd1, {name, " write above 65536"});
+    axil_write(addr, 32'hFFFF_FFFF);
+    expect_enc_reg(addr, 32'd1, {name, " write of all ones"});
+    axil_write(addr, 32'd65536);
+    expect_enc_reg(addr, 32'd65536, {name, " of 65536"});
+    axil_write(addr, 32'h0000_0000, 4'b0100);
+    expect_enc_reg(addr, 32'd65536, {name, " strobed write that merges to 0"});
+    axil_write(addr, 32'h0000_0020, 4'b0001);
+    expect_enc_reg(addr, 32'd65536, {name, " strobed write that merges above 65536"});
+    axil_write(addr, 32'd2);
+    expect_enc_reg(addr, 32'd2, {name, " of 2"});
+    axil_write(addr, 32'h0000_1234, 4'b0010);
+    expect_enc_reg(addr, 32'h0000_1202, {name, " strobed write in range"});
+  endtask
+
+  // Check the index rules of an encode ring
+  task automatic enc_index_test(input logic [AXIL_ADDR_W-1:0] size_addr, input logic [AXIL_ADDR_W-1:0] addr,
+                                input string name);
+    axil_write(size_addr, 32'd16);
+    axil_write(addr, 32'd16);
+    expect_enc_reg(addr, 32'd0, {name, " at the size"});
+    axil_write(addr, 32'd15);
+    expect_enc_reg(addr, 32'd15, {name, " below the size"});
+    axil_write(addr, 32'h0000_0100, 4'b0010);
+    expect_enc_reg(addr, 32'd15, {name, " strobed write that merges above the size"});
+    axil_write(addr, 32'h0000_0107, 4'b0001);
+    expect_enc_reg(addr, 32'd7, {name, " strobed write in range"});
+    axil_write(addr, 32'hFFFF_FFFF);
+    expect_enc_reg(addr, 32'd7, {name, " write of all ones"});
+    axil_write(size_addr, 32'd65536);
+    axil_write(addr, 32'd65535);
+    expect_enc_reg(addr, 32'd65535, {name, " of 65535"});
+    axil_write(addr, 32'd0);
+    expect_enc_reg(addr, 32'd0, {name, " of 0"});
+  endtask
+
+  // Check the encode registers
+  task automatic enc_register_test();
+    int requests;
+    $display("ym_front_tb: encode registers");
+    requests = enc_requests;
+
+    // Check the enable bit and strobes
+    axil_write(REG_ENC_CONTROL, 32'hFFFF_FFFD);
+    expect_enc_reg(REG_ENC_CONTROL, 32'h1, "ENC_CONTROL.ENABLE set");
+    axil_write(REG_ENC_CONTROL, 32'h0, 4'hE);
+    expect_enc_reg(REG_ENC_CONTROL, 32'h1, "ENC_CONTROL write without the strobe of byte 0");
+    axil_write(REG_ENC_CONTROL, 32'h0);
+    expect_enc_reg(REG_ENC_CONTROL, 32'h0, "ENC_CONTROL.ENABLE cleared");
+    axil_write(REG_ENC_CONTROL, 32'h2, 4'h0);
+    expect_enc_reg(REG_ENC_CONTROL, 32'h0, "ENC_CONTROL.SOFT_RESET without strobe");
+    if (enc_requests != requests) fail("encode soft-reset request without a SOFT_RESET write");
+    expect_reg(REG_CONTROL, 32'h0, "ENC_CONTROL writes leave CONTROL");
+
+    // Check the ring bases
+    axil_write(REG_ENC_DESC_BASE_LO, 32'hFFFF_FFFF);
+    expect_enc_reg(REG_ENC_DESC_BASE_LO, 32'hFFFF_FFC0, "encode descriptor base alignment");
+    axil_write(REG_ENC_DESC_BASE_HI, 32'h1122_3344);
+    axil_write(REG_ENC_DESC_BASE_HI, 32'hAABB_CCDD, 4'b0100);
+    expect_enc_reg(REG_ENC_DESC_BASE_HI, 32'h11BB_3344, "encode descriptor base strobes");
+    axil_write(REG_ENC_CMPL_BASE_LO, 32'hFFFF_FFFF);
+    expect_enc_reg(REG_ENC_CMPL_BASE_LO, 32'hFFFF_FFC0, "encode completion base alignment");
+    axil_write(REG_ENC_CMPL_BASE_LO, 32'h0000_0040);
+    expect_enc_reg(REG_ENC_CMPL_BASE_LO, 32'h0000_0040, "encode completion base on 64 bytes");
+    axil_write(REG_ENC_CMPL_BASE_HI, 32'h5566_7788);
+    expect_enc_reg(REG_ENC_CMPL_BASE_HI, 32'h5566_7788, "encode completion base high word");
+    axil_write(REG_ENC_DESC_BASE_LO, 32'h0012_3480);
+    expect_enc_reg(REG_ENC_DESC_BASE_LO, 32'h0012_3480, "encode descriptor base on 64 bytes");
+    expect_reg(REG_DESC_BASE_LO, 32'hFFFF_FFC0, "decode descriptor base kept");
+    expect_reg(REG_CMPL_BASE_LO, 32'hFFFF_FF00, "decode completion base kept");
+
+    // Sizes and indices
+    enc_size_test(REG_ENC_DESC_SIZE, "ENC_DESC_SIZE");
+    enc_size_test(REG_ENC_CMPL_SIZE, "ENC_CMPL_SIZE");
+    enc_index_test(REG_ENC_DESC_SIZE, REG_ENC_DESC_PROD, "ENC_DESC_PROD");
+    enc_index_test(REG_ENC_CMPL_SIZE, REG_ENC_CMPL_CONS, "ENC_CMPL_CONS");
+    axil_write(REG_ENC_DESC_SIZE, 32'd16);
+    axil_write(REG_ENC_CMPL_SIZE, 32'd8);
+    expect_reg(REG_DESC_SIZE, 32'd100, "decode ring size kept");
+    expect_reg(REG_CMPL_SIZE, 32'd7, "decode completion ring size kept");
+
+    // Check the read-only indices
+    enc_desc_cons <= 16'hA5C3;
+    enc_cmpl_prod <= 16'h3C5A;
+    @(posedge clk);
+    axil_write(REG_ENC_DESC_CONS, 32'h0);
+    axil_write(REG_ENC_CMPL_PROD, 32'h0);
+    expect_reg(REG_ENC_DESC_CONS, 32'h0000_A5C3, "ENC_DESC_CONS follows its input");
+    expect_reg(REG_ENC_CMPL_PROD, 32'h0000_3C5A, "ENC_CMPL_PROD follows its input");
+    enc_desc_cons <= '0;
+    enc_cmpl_prod <= '0;
+    @(posedge clk);
+    expect_reg(REG_ENC_DESC_CONS, 32'h0, "ENC_DESC_CONS back to 0");
+
+    // Check the encode state in STATUS
+    axil_write(REG_PERF_BUSY, 32'h0);
+    enc_busy <= 1'b1;
+    @(posedge clk);
+    expect_reg(REG_STATUS, 32'h1 << STATUS_ENC_BUSY, "STATUS.ENC_BUSY");
+    repeat (50) @(posedge clk);
+    expect_reg(REG_PERF_BUSY, 32'h0, "PERF_BUSY while only the encode direction is busy");
+    enc_halted <= 1'b1;
+    @(posedge clk);
+    expect_reg(REG_STATUS, (32'h1 << STATUS_ENC_BUSY) | (32'h1 << STATUS_ENC_RING_HALTED),
+               "STATUS.ENC_RING_HALTED");
+    enc_busy <= 1'b0;
+    @(posedge clk);
+    expect_reg(REG_STATUS, 32'h1 << STATUS_ENC_RING_HALTED, "STATUS.ENC_BUSY cleared");
+    enc_halted <= 1'b0;
+    @(posedge clk);
+    expect_reg(REG_STATUS, 32'h0, "STATUS.ENC_RING_HALTED cleared");
+
+    // Check the encode completion cause
+    enc_pulse(ENC_EVENTS'(1 << EV_CMPL));
+    expect_reg(REG_IRQ_STATUS, 32'h1 << IRQ_ENC_CMPL, "ENC_CMPL cause");
+    if (irq) fail("interrupt while the encode causes are disabled");
+    axil_write(REG_IRQ_ENABLE, ~(32'h1 << IRQ_ENC_CMPL));
+    @(posedge clk);
+    if (irq) fail("interrupt from a disabled ENC_CMPL cause");
+    axil_write(REG_IRQ_ENABLE, 32'h1 << IRQ_ENC_CMPL);
+    @(posedge clk);
+    if (!irq) fail("interrupt not raised for ENC_CMPL");
+    axil_write(REG_IRQ_STATUS, 32'h1 << IRQ_ENC_CMPL, 4'b1110);
+    expect_reg(REG_IRQ_STATUS, 32'h1 << IRQ_ENC_CMPL, "ENC_CMPL clear needs the strobe of byte 0");
+    enc_event_on_write <= ENC_EVENTS'(1 << EV_CMPL);
+    axil_write(REG_IRQ_STATUS, 32'h1 << IRQ_ENC_CMPL);
+    enc_event_on_write <= '0;
+    expect_reg(REG_IRQ_STATUS, 32'h1 << IRQ_ENC_CMPL, "ENC_CMPL set wins over clear");
+    axil_write(REG_IRQ_STATUS, 32'h1 << IRQ_ENC_CMPL);
+    expect_reg(REG_IRQ_STATUS, 32'h0, "ENC_CMPL write-1-to-clear");
+    @(posedge clk);
+    if (irq) fail("ENC_CMPL interrupt not cleared");
+
+    // Check the ring-halt cause
+    enc_pulse(ENC_EVENTS'(1 << EV_HALT));
+    expect_reg(REG_IRQ_STATUS, 32'h1 << IRQ_ENC_RING_HALT, "ENC_RING_HALT cause");
+    if (irq) fail("interrupt from a disabled ENC_RING_HALT cause");
+    axil_write(REG_IRQ_ENABLE, 32'h1 << IRQ_ENC_RING_HALT);
+    @(posedge clk);
+    if (!irq) fail("interrupt not raised for ENC_RING_HALT");
+    axil_write(REG_IRQ_STATUS, 32'h1 << IRQ_ENC_RING_HALT);
+    expect_reg(REG_IRQ_STATUS, 32'h0, "ENC_RING_HALT write-1-to-clear");
+
+    // Check a completion write error
+    axil_write(REG_ENC_ERR_WRITE, 32'h0);
+    enc_pulse(ENC_EVENTS'(1 << EV_CMPL_WRITE_ERR));
+    expect_reg(REG_IRQ_STATUS, 32'h1 << IRQ_ENC_CMPL_WRITE_ERR, "ENC_CMPL_WRITE_ERR cause");
+    expect_reg(REG_STATUS, 32'h1 << STATUS_ENC_CMPL_WRITE_ERR, "STATUS.ENC_CMPL_WRITE_ERR");
+    expect_reg(REG_ENC_ERR_WRITE, 32'h1, "ENC_ERR_WRITE counts a completion write error");
+    if (irq) fail("interrupt from a disabled ENC_CMPL_WRITE_ERR cause");
+    axil_write(REG_IRQ_ENABLE, 32'h1 << IRQ_ENC_CMPL_WRITE_ERR);
+    @(posedge clk);
+    if (!irq) fail("interrupt not raised for ENC_CMPL_WRITE_ERR");
+    axil_write(REG_STATUS, 32'hFFFF_FFFF);
+    axil_write(REG_IRQ_STATUS, 32'h1 << IRQ_ENC_CMPL_WRITE_ERR);
+    expect_reg(REG_IRQ_STATUS, 32'h0, "ENC_CMPL_WRITE_ERR write-1-to-clear");
+    @(posedge clk);
+    if (irq) fail("ENC_CMPL_WRITE_ERR interrupt not cleared");
+    repeat (20) @(posedge clk);
+    expect_reg(REG_STATUS, 32'h1 << STATUS_ENC_CMPL_WRITE_ERR, "STATUS.ENC_CMPL_WRITE_ERR is sticky");
+
+    // Clear the decode causes alone
+    enc_pulse(ENC_EVENTS'((1 << EV_CMPL) | (1 << EV_HALT) | (1 << EV_CMPL_WRITE_ERR)));
+    axil_write(REG_IRQ_ENABLE, 32'hFF);
+    axil_write(REG_IRQ_STATUS, 32'h1F);
+    expect_reg(REG_IRQ_STATUS, 32'hE0, "decode causes cleared, encode causes kept");
+    if (!irq) fail("interrupt with the encode causes enabled");
+    axil_write(REG_IRQ_STATUS, 32'hE0);
+    expect_reg(REG_IRQ_STATUS, 32'h0, "encode causes cleared");
+    axil_write(REG_IRQ_ENABLE, 32'h0);
+
+    // Count events
+    foreach (enc_event_count[i]) enc_event_count[i] = 0;
+    axil_write(REG_ENC_ERR_DESC, 32'h0);
+    axil_write(REG_ENC_ERR_READ, 32'h0);
+    axil_write(REG_ENC_ERR_WRITE, 32'h0);
+    axil_write(REG_ENC_PERF_BLOCKS, 32'h0);
+    enc_pulse(ENC_EVENTS'(1 << EV_DESC_ERR), 3);
+    enc_pulse(ENC_EVENTS'(1 << EV_READ_ERR), 2);
+    enc_pulse(ENC_EVENTS'(1 << EV_OUT_ERR));
+    enc_pulse(ENC_EVENTS'((1 << EV_OUT_ERR) | (1 << EV_CMPL_WRITE_ERR)));
+    enc_pulse(ENC_EVENTS'(1 << EV_PERF_BLOCK), 4);
+    expect_reg(REG_ENC_ERR_DESC, 32'd3, "ENC_ERR_DESC events");
+    expect_reg(REG_ENC_ERR_READ, 32'd2, "ENC_ERR_READ events");
+    expect_reg(REG_ENC_ERR_WRITE, 32'd3, "ENC_ERR_WRITE events, two in one cycle");
+    expect_reg(REG_ENC_PERF_BLOCKS, 32'd4, "ENC_PERF_BLOCKS events");
+    expect_reg(REG_ERR_DESC, 32'd0, "encode events leave ERR_DESC");
+    expect_reg(REG_ERR_WRITE, 32'd0, "encode events leave ERR_WRITE");
+    expect_reg(REG_PERF_BLOCKS, 32'd0, "encode events leave PERF_BLOCKS");
+    expect_reg(REG_IRQ_STATUS, 32'h1 << IRQ_ENC_CMPL_WRITE_ERR, "only the write error raised a cause");
+    axil_write(REG_IRQ_STATUS, 32'hE0);
+
+    // Clear the counters
+    axil_write(REG_ENC_ERR_DESC, 32'hFFFF_FFFF, 4'h0);
+    expect_reg(REG_ENC_ERR_DESC, 32'h0, "ENC_ERR_DESC cleared by a write without strobes");
+    axil_write(REG_ENC_ERR_READ, 32'h5);
+    expect_reg(REG_ENC_ERR_READ, 32'h0, "ENC_ERR_READ cleared by a write");
+    axil_write(REG_ENC_PERF_BLOCKS, 32'h0);
+    expect_reg(REG_ENC_PERF_BLOCKS, 32'h0, "ENC_PERF_BLOCKS cleared by a write");
+    enc_event_on_write <= ENC_EVENTS'(1 << EV_DESC_ERR);
+    axil_write(REG_ENC_ERR_DESC, 32'h0);
+    enc_event_on_write <= ENC_EVENTS'((1 << EV_OUT_ERR) | (1 << EV_CMPL_WRITE_ERR));
+    axil_write(REG_ENC_ERR_WRITE, 32'h0);
+    enc_event_on_write <= ENC_EVENTS'(1 << EV_PERF_BLOCK);
+    axil_write(REG_ENC_PERF_BLOCKS, 32'h0);
+    enc_event_on_write <= '0;
+    expect_reg(REG_ENC_ERR_DESC, 32'h1, "ENC_ERR_DESC event in the clearing cycle");
+    expect_reg(REG_ENC_ERR_WRITE, 32'h2, "ENC_ERR_WRITE two events in the clearing cycle");
+    expect_reg(REG_ENC_PERF_BLOCKS, 32'h1, "ENC_PERF_BLOCKS event in the clearing cycle");
+    axil_write(REG_IRQ_STATUS, 32'hE0);
+    axil_write(REG_ENC_ERR_DESC, 32'h0);
+    axil_write(REG_ENC_ERR_WRITE, 32'h0);
+    axil_write(REG_ENC_PERF_BLOCKS, 32'h0);
+    if (enc_requests != requests) fail("encode soft-reset request during the register test");
+  endtask
+
+  // Check register writes during an encode soft reset
+  task automatic enc_soft_reset_test();
+    logic [31:0] data;
+    int requests;
+    int quiesces;
+    $display("ym_front_tb: encode soft reset");
+    axil_write(REG_ENC_CONTROL, 32'h1);
+    axil_write(REG_ENC_DESC_PROD, 32'd5);
+    axil_write(REG_ENC_CMPL_CONS, 32'd3);
+    axil_write(REG_DESC_PROD, 32'd4);
+    axil_write(REG_ENC_ERR_READ, 32'h0);
+    enc_pulse(ENC_EVENTS'(1 << EV_READ_ERR));
+    enc_desc_cons <= 16'd2;
+    enc_cmpl_prod <= 16'd1;
+    enc_halted <= 1'b1;
+    requests = enc_requests;
+    quiesces = quiesce_starts;
+    enc_srst_cycles = 300;
+
+    // Start the soft reset
+    axil_write(REG_ENC_CONTROL, 32'h3);
+    if (enc_requests != requests + 1)
+      fail($sformatf("%0d encode soft-reset requests for one write", enc_requests - requests));
+    expect_enc_reg(REG_ENC_CONTROL, 32'h3, "encode soft reset in progress");
+    expect_reg(
+        REG_STATUS,
+        (32'h1 << STATUS_ENC_SRST) | (32'h1 << STATUS_ENC_RING_HALTED) | (32'h1 << STATUS_ENC_CMPL_WRITE_ERR),
+        "status during the encode soft reset");
+    expect_reg(REG_CONTROL, 32'h0, "CONTROL during the encode soft reset");
+    axil_write(REG_ENC_CONTROL, 32'h3);
+    if (enc_requests != requests + 1) fail("SOFT_RESET write while it reads 1 raised a request");
+
+    // Write registers of both directions
+    axil_write(REG_IRQ_ENABLE, 32'h5);
+    expect_reg(REG_IRQ_ENABLE, 32'h5, "IRQ_ENABLE write during the encode soft reset");
+    axil_write(REG_ENC_DESC_PROD, 32'd6);
+    expect_enc_reg(REG_ENC_DESC_PROD, 32'd5, "ENC_DESC_PROD write during the encode soft reset");
+    axil_write(REG_ENC_CMPL_CONS, 32'd4);
+    expect_enc_reg(REG_ENC_CMPL_CONS, 32'd3, "ENC_CMPL_CONS write during the encode soft reset");
+    axil_write(REG_DESC_PROD, 32'd7);
+    expect_reg(REG_DESC_PROD, 32'd7, "DESC_PROD write during the encode soft reset");
+    axil_write(REG_CMPL_CONS, 32'd2);
+    expect_reg(REG_CMPL_CONS, 32'd2, "CMPL_CONS write during the encode soft reset");
+
+    // Write ENC_DESC_PROD and read ENC_CONTROL in the first cycle after the clear
+    if (!enc_srst_active) begin
+      fail("encode soft reset ended before its accesses");
+    end else begin
+      access_after_clear(1'b1, REG_ENC_DESC_PROD, 32'd2, REG_ENC_CONTROL, data);
+      if (data !== 32'h1)
+        fail($sformatf("ENC_CONTROL reads %08h in the first cycle after the encode soft reset", data));
+    end
+    enc_srst_cycles = 40;
+
+    // Return the encode state to idle, as its own clear does
+    enc_halted <= 1'b0;
+    enc_desc_cons <= '0;
+    enc_cmpl_prod <= '0;
+    @(posedge clk);
+    expect_enc_reg(REG_ENC_CONTROL, 32'h1, "encode soft reset keeps ENABLE and clears its bit");
+    expect_enc_reg(REG_ENC_DESC_PROD, 32'd2, "ENC_DESC_PROD write in the first cycle after the clear");
+    expect_enc_reg(REG_ENC_CMPL_CONS, 32'd0, "encode soft reset clears ENC_CMPL_CONS");
+    expect_reg(REG_STATUS, 32'h0, "encode soft reset clears STATUS.ENC_CMPL_WRITE_ERR");
+    expect_enc_reg(REG_ENC_DESC_BASE_LO, 32'h0012_3480, "encode soft reset keeps ENC_DESC_BASE_LO");
+    expect_enc_reg(REG_ENC_DESC_BASE_HI, 32'h11BB_3344, "encode soft reset keeps ENC_DESC_BASE_HI");
+    expect_enc_reg(REG_ENC_CMPL_BASE_LO, 32'h0000_0040, "encode soft reset keeps ENC_CMPL_BASE_LO");
+    expect_enc_reg(REG_ENC_CMPL_BASE_HI, 32'h5566_7788, "encode soft reset keeps ENC_CMPL_BASE_HI");
+    expect_enc_reg(REG_ENC_DESC_SIZE, 32'd16, "encode soft reset keeps ENC_DESC_SIZE");
+    expect_enc_reg(REG_ENC_CMPL_SIZE, 32'd8, "encode soft reset keeps ENC_CMPL_SIZE");
+    expect_reg(REG_ENC_ERR_READ, 32'd1, "encode soft reset keeps ENC_ERR_READ");
+    expect_reg(REG_IRQ_ENABLE, 32'h5, "encode soft reset keeps IRQ_ENABLE");
+    expect_reg(REG_DESC_PROD, 32'd7, "encode soft reset keeps DESC_PROD");
+    expect_reg(REG_CMPL_CONS, 32'd2, "encode soft reset keeps CMPL_CONS");
+    if (quiesce_starts != quiesces) fail("encode soft reset started a decode soft reset");
+    if (enc_requests != requests + 1) fail("encode soft-reset requests after the clear");
+
+    // Leave both directions idle
+    axil_write(REG_ENC_CONTROL, 32'h0);
+    axil_write(REG_ENC_DESC_PROD, 32'd0);
+    axil_write(REG_ENC_ERR_READ, 32'h0);
+    axil_write(REG_DESC_PROD, 32'd0);
+    axil_write(REG_CMPL_CONS, 32'd0);
+    axil_write(REG_IRQ_ENABLE, 32'h0);
+  endtask
+
+  // Sweep index writes across the end of a soft reset. A write that takes effect in the clear
+  // cycle must be ignored, and a later one applied.
+  task automatic index_sweep(input bit encode);
+    logic [AXIL_ADDR_W-1:0] size_addr;
+    logic [AXIL_ADDR_W-1:0] index_addr;
+    logic [1:0] phase;
+    logic [31:0] data;
+    int value;
+    int clear_hits;
+    int after_hits;
+    int rounds;
+    longint start;
+    longint first_gap;
+    size_addr = encode ? REG_ENC_DESC_SIZE : REG_DESC_SIZE;
+    index_addr = encode ? REG_ENC_DESC_PROD : REG_DESC_PROD;
+    $display("ym_front_tb: %s index writes across the end of the soft reset", encode ? "encode" : "decode");
+    axil_write(size_addr, 32'd1000);
+    clear_hits = 0;
+    after_hits = 0;
+    rounds = 0;
+    first_gap = 1000;
+    while ((clear_hits < 2 || after_hits < 2) && rounds < 200) begin
+      rounds++;
+      value = 0;
+      if (encode) enc_srst_cycles = $urandom_range(30, 2);
+      axil_write(encode ? REG_ENC_CONTROL : REG_CONTROL, 32'h2);
+      @(negedge clk);
+      start = write_effect_cycle;
+      do begin
+        value++;
+        axil_write(index_addr, 32'(value));
+
+        // Read the phase half a cycle later, to avoid a race with the monitor at the clock edge
+        @(negedge clk);
+        phase = encode ? write_enc_phase : write_dec_phase;
+
+        // Check the earliest write inside the soft reset
+        if (value == 1 && phase == 2'b01) begin
+          if (write_effect_cycle - start < first_gap) first_gap = write_effect_cycle - start;
+          axil_read(index_addr, data);
+          if (data !== 32'd0)
+            fail(
+                $sformatf(
+                "index write %0d cycles into the soft reset reads back %08h", write_effect_cycle - start, data
+                ));
+        end
+      end while (phase == 2'b01 && value < 900);
+      axil_read(index_addr, data);
+      if (phase == 2'b11) begin
+        clear_hits++;
+        if (data !== 32'd0)
+          fail($sformatf("index write %0d in the clear cycle reads back %08h", value, data));
+      end else begin
+        after_hits++;
+        if (data !== 32'(value))
+          fail($sformatf("index write %0d after the soft reset reads back %08h", value, data));
+      end
+      axil_write(index_addr, 32'd0);
+    end
+    $display("ym_front_tb: %0d rounds, %0d writes in the clear cycle, %0d after it, first %0d cycles in",
+             rounds, clear_hits, after_hits, first_gap);
+    if (clear_hits < 2 || after_hits < 2) fail("index writes did not reach both sides of the clear");
+    enc_srst_cycles = 40;
+    axil_write(size_addr, encode ? 32'd16 : 32'd100);
+  endtask
+
+  // Check that each control register holds only its own direction's bits
+  task automatic control_split_test();
+    logic [31:0] data;
+    $display("ym_front_tb: control registers of the two directions");
+    axil_write(REG_ENC_CONTROL, 32'h1);
+    enc_enable_watch = 1'b1;
+    axil_read(REG_CONTROL, data);
+    axil_write(REG_CONTROL, data | 32'h1);
+    axil_write(REG_CONTROL, data);
+    axil_write(REG_CONTROL, 32'hFFFF_FFFD);
+    expect_enc_reg(REG_ENC_CONTROL, 32'h1, "CONTROL writes leave ENC_CONTROL");
+    expect_reg(REG_CONTROL, 32'h1, "CONTROL.ENABLE");
+    enc_enable_watch = 1'b0;
+    axil_write(REG_ENC_CONTROL, 32'h0);
+    expect_reg(REG_CONTROL, 32'h1, "ENC_CONTROL write leaves CONTROL");
+    axil_write(REG_ENC_CONTROL, 32'hFFFF_FFFD);
+    expect_reg(REG_CONTROL, 32'h1, "ENC_CONTROL write of ones leaves CONTROL");
+    axil_write(REG_CONTROL, 32'h0);
+    expect_enc_reg(REG_ENC_CONTROL, 32'h1, "CONTROL write of 0 leaves ENC_CONTROL");
+    axil_write(REG_ENC_CONTROL, 32'h0);
+    expect_enc_reg(REG_ENC_CONTROL, 32'h0, "ENC_CONTROL cleared");
+  endtask
+
   // Register map, access types and interrupt rules
   task automatic register_test();
     logic [31:0] data;
-    bit aw_done;
-    bit w_done;
-    logic [AXIL_ADDR_W-1:0] zero_regs [28];
+    int requests;
+    logic [AXIL_ADDR_W-1:0] zero_regs [44];
     zero_regs = '{
         REG_PERF_SOFT_BLOCKS,
         REG_BUDGET_RESERVE,
@@ -934,19 +1520,40 @@ module ym_front_tb;
         REG_PERF_BUSY,
         REG_PERF_CORE_BLOCKS,
         REG_PERF_CORE_BLOCKS + 12'h4,
+        REG_ENC_CONTROL,
+        REG_ENC_DESC_BASE_LO,
+        REG_ENC_DESC_BASE_HI,
+        REG_ENC_DESC_PROD,
+        REG_ENC_DESC_CONS,
+        REG_ENC_CMPL_BASE_LO,
+        REG_ENC_CMPL_BASE_HI,
+        REG_ENC_CMPL_PROD,
+        REG_ENC_CMPL_CONS,
+        REG_ENC_ERR_DESC,
+        REG_ENC_ERR_READ,
+        REG_ENC_ERR_WRITE,
+        REG_ENC_PERF_BLOCKS,
+        12'h104,
+        12'h17C,
+        12'h194,
         12'h0FC,
         12'h018
     };
     $display("ym_front_tb: register test");
     expect_reg(REG_ID, ID_VALUE, "reset");
-    expect_reg(REG_VERSION, 32'h0001_0003, "reset");
+    expect_reg(REG_VERSION, 32'h0001_0004, "reset");
     expect_reg(REG_BUILD, 32'(Z_MAX) | (32'(HARQ_COMPAND) << 17) | (32'd1 << 16) | (32'(DEC_CORES) << 20),
                "reset");
     expect_reg(REG_CONTROL, 0, "reset");
     expect_reg(REG_STATUS, 0, "reset");
     expect_reg(REG_DESC_SIZE, 1, "reset");
     expect_reg(REG_CMPL_SIZE, 1, "reset");
+    expect_reg(REG_ENC_DESC_SIZE, 1, "reset");
+    expect_reg(REG_ENC_CMPL_SIZE, 1, "reset");
     foreach (zero_regs[i]) expect_reg(zero_regs[i], 0, "reset");
+    if (enc_enable !== 1'b0 || enc_desc_base !== '0 || enc_desc_size !== 17'd1 || enc_desc_prod !== '0
+        || enc_cmpl_base !== '0 || enc_cmpl_size !== 17'd1 || enc_cmpl_cons !== '0 || enc_srst_request !== 1'b0)
+      fail("encode register outputs after reset");
 
     // Read-write fields, alignment and strobes
     axil_write(REG_DESC_BASE_LO, 32'hFFFF_FFFF);
@@ -1015,42 +1622,58 @@ module ym_front_tb;
     budget_register_test();
     soft_register_test();
 
-    // Soft reset while idle: writes held off, reads served, bit clears itself.
-    // Keep the other units busy long enough for the reads below.
-    min_drain = 150;
+    enc_register_test();
+    enc_soft_reset_test();
+
+    // Start a decode soft reset while idle. Keep the other units busy long enough for the
+    // accesses below.
+    $display("ym_front_tb: decode soft reset");
+    axil_write(REG_DESC_PROD, 32'd5);
+    axil_write(REG_CMPL_CONS, 32'd3);
+    requests = enc_requests;
+    min_drain = 400;
     axil_write(REG_CONTROL, 32'h2);
     expect_reg(REG_CONTROL, 32'h2, "soft reset in progress");
     expect_reg(REG_STATUS, 32'h2, "status during soft reset");
-    s_awvalid <= 1'b1;
-    s_awaddr <= REG_IRQ_ENABLE;
-    s_wvalid <= 1'b1;
-    s_wdata <= 32'h3;
-    s_wstrb <= 4'hF;
-    aw_done = 1'b0;
-    w_done = 1'b0;
-    while (!(aw_done && w_done)) begin
-      @(posedge clk);
-      if (u_dut.srst_active && (s_awready || s_wready)) fail("write accepted during soft reset");
-      if (s_awvalid && s_awready) begin
-        aw_done = 1'b1;
-        s_awvalid <= 1'b0;
-      end
-      if (s_wvalid && s_wready) begin
-        w_done = 1'b1;
-        s_wvalid <= 1'b0;
-      end
-    end
-    s_bready <= 1'b1;
-    do @(posedge clk); while (!s_bvalid);
-    s_bready <= 1'b0;
+    axil_write(REG_IRQ_ENABLE, 32'h3);
+    expect_reg(REG_IRQ_ENABLE, 32'h3, "IRQ_ENABLE write during the decode soft reset");
+    axil_write(REG_DESC_PROD, 32'd7);
+    expect_reg(REG_DESC_PROD, 32'd5, "DESC_PROD write during the decode soft reset");
+    axil_write(REG_CMPL_CONS, 32'd4);
+    expect_reg(REG_CMPL_CONS, 32'd3, "CMPL_CONS write during the decode soft reset");
+    axil_write(REG_ENC_DESC_PROD, 32'd9);
+    expect_enc_reg(REG_ENC_DESC_PROD, 32'd9, "ENC_DESC_PROD write during the decode soft reset");
+    axil_write(REG_ENC_CMPL_CONS, 32'd6);
+    expect_enc_reg(REG_ENC_CMPL_CONS, 32'd6, "ENC_CMPL_CONS write during the decode soft reset");
     min_drain = 1;
+
+    // Write DESC_PROD and read CONTROL in the first cycle after the clear
+    if (!u_dut.srst_active) begin
+      fail("decode soft reset ended before its accesses");
+    end else begin
+      access_after_clear(1'b0, REG_DESC_PROD, 32'd2, REG_CONTROL, data);
+      if (data !== 32'h0) fail($sformatf("CONTROL reads %08h in the first cycle after the soft reset", data));
+    end
     expect_reg(REG_CONTROL, 32'h0, "soft reset bit clears itself");
-    expect_reg(REG_IRQ_ENABLE, 32'h3, "write held over the soft reset");
+    expect_reg(REG_DESC_PROD, 32'd2, "DESC_PROD write in the first cycle after the soft reset");
+    expect_reg(REG_DESC_CONS, 32'd0, "soft reset clears DESC_CONS");
+    expect_reg(REG_CMPL_CONS, 32'd0, "soft reset clears CMPL_CONS");
+    expect_reg(REG_IRQ_ENABLE, 32'h3, "soft reset keeps IRQ_ENABLE");
+    expect_enc_reg(REG_ENC_DESC_PROD, 32'd9, "decode soft reset keeps ENC_DESC_PROD");
+    expect_enc_reg(REG_ENC_CMPL_CONS, 32'd6, "decode soft reset keeps ENC_CMPL_CONS");
+    if (enc_requests != requests) fail("decode soft reset raised the encode soft-reset request");
+    axil_write(REG_DESC_PROD, 32'd0);
+    axil_write(REG_ENC_DESC_PROD, 32'd0);
+    axil_write(REG_ENC_CMPL_CONS, 32'd0);
     axil_write(REG_IRQ_ENABLE, 32'h0);
     expect_reg(REG_BUDGET_RESERVE, 32'h0000_CC5A, "soft reset keeps BUDGET_RESERVE");
     if (time_loads != time_writes) fail("soft reset loaded TIME");
     check_time_read("TIME keeps counting through a soft reset");
     axil_write(REG_BUDGET_RESERVE, 32'h0);
+
+    index_sweep(1'b0);
+    index_sweep(1'b1);
+    control_split_test();
     if (errors == 0) $display("ym_front_tb: register test done");
     data = 0;
   endtask
@@ -1394,6 +2017,7 @@ module ym_front_tb;
     program_rings();
     axil_write(REG_IRQ_ENABLE, 32'h1);
     axil_write(REG_CONTROL, 32'h1);
+    foreach (enc_event_count[i]) enc_event_count[i] = 0;
     pulses_on = 1'b1;
     submit(0, NUM_DESC);
     drain(NUM_DESC);
@@ -1430,7 +2054,25 @@ module ym_front_tb;
     expect_reg(REG_PERF_CORE_BLOCKS, 0, "PERF_CORE_BLOCKS 0 cleared by a write");
     axil_write(REG_PERF_CORE_BLOCKS + 12'h4, 32'h5);
     expect_reg(REG_PERF_CORE_BLOCKS + 12'h4, 0, "PERF_CORE_BLOCKS 1 cleared by a write");
+
+    // Check the encode events of the traffic run
+    expect_reg(REG_ENC_ERR_DESC, enc_event_count[EV_DESC_ERR], "ENC_ERR_DESC under traffic");
+    expect_reg(REG_ENC_ERR_READ, enc_event_count[EV_READ_ERR], "ENC_ERR_READ under traffic");
+    expect_reg(REG_ENC_ERR_WRITE, enc_event_count[EV_OUT_ERR] + enc_event_count[EV_CMPL_WRITE_ERR],
+               "ENC_ERR_WRITE under traffic");
+    expect_reg(REG_ENC_PERF_BLOCKS, enc_event_count[EV_PERF_BLOCK], "ENC_PERF_BLOCKS under traffic");
+    foreach (enc_event_count[i])
+    if (enc_event_count[i] == 0) fail($sformatf("encode event %0d never raised", i));
+    axil_read(REG_IRQ_STATUS, data);
+    if (data[7:5] !== 3'b111) fail($sformatf("encode causes under traffic: IRQ_STATUS reads %08h", data));
+    axil_write(REG_IRQ_STATUS, 32'hE0);
+    expect_reg(REG_STATUS, 32'h1 << STATUS_ENC_CMPL_WRITE_ERR, "idle status with an encode write error");
+    enc_soft_reset();
     expect_reg(REG_STATUS, 0, "idle status");
+    axil_write(REG_ENC_ERR_DESC, 32'h0);
+    axil_write(REG_ENC_ERR_READ, 32'h0);
+    axil_write(REG_ENC_ERR_WRITE, 32'h0);
+    axil_write(REG_ENC_PERF_BLOCKS, 32'h0);
     axil_read(REG_PERF_BUSY, data);
     if (data == 0) fail("PERF_BUSY did not count");
 
