@@ -6,6 +6,9 @@ BUILD ?= build
 PYTHON ?= python3
 JOBS ?= $(shell nproc)
 
+# A sub-make joins the job server of a parallel make, or starts one of JOBS slots
+SUBMAKE_JOBS = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j$(JOBS))
+
 COV_DIR := $(BUILD)/coverage
 COV_MIN ?= 90
 COV_TIMEOUT ?= 900
@@ -29,14 +32,14 @@ COV_MODEL := dv/model/gen_case.py $(wildcard dv/model/ym_model/*.py)
 
 # Build, run, merge and report both builds. The unit testbenches count
 # towards the default build only.
-coverage:
+coverage: $(COV_DIR)/obj-top.status $(COV_DIR)/obj-top-allout.status
 	@rm -rf $(COV_DIR)/runs $(COV_DIR)/runs-allout $(COV_DIR)/annotated $(COV_DIR)/annotated-allout
 	@mkdir -p $(COV_DIR)/runs $(COV_DIR)/runs-allout $(COV_DIR)/top $(COV_DIR)/top-allout $(COV_DIR)/unit
 	@$(PYTHON) $(COV_REPORT) cases dv/tests/cases > $(COV_DIR)/cases.txt
 	@$(PYTHON) $(COV_REPORT) cases --build allout dv/tests/cases > $(COV_DIR)/cases-allout.txt
 	@echo "coverage: default build, $$(wc -l < $(COV_DIR)/cases.txt) top-level cases and unit testbenches $(COV_UNITS)"
 	@echo "coverage: all-out build ($(ALLOUT_PARAMS)), $$(wc -l < $(COV_DIR)/cases-allout.txt) top-level cases"
-	@$(MAKE) --no-print-directory -f $(COV_MK) -j$(JOBS) BUILD=$(BUILD) PYTHON=$(PYTHON) \
+	@$(MAKE) --no-print-directory -f $(COV_MK) $(SUBMAKE_JOBS) BUILD=$(BUILD) PYTHON=$(PYTHON) \
 	  ALLOUT_PARAMS="$(ALLOUT_PARAMS)" COV_CASES="$$(cat $(COV_DIR)/cases.txt)" \
 	  COV_ALLOUT_CASES="$$(cat $(COV_DIR)/cases-allout.txt)" coverage-runs
 	@for build in default allout; do \
@@ -87,6 +90,14 @@ $(COV_DIR)/obj-unit-%/Vcov.mk: $(COV_MAIN) dv/unit/%/files.f $(COV_MK)
 	@touch $@
 
 -include $(wildcard $(COV_DIR)/obj-*/Vcov__ver.d)
+
+# Build a top-level testbench in its own make, and record whether it built. The coverage
+# run and the Verilator cases of make test need the same builds, and one make that runs
+# both builds each of them once, ahead of the runs.
+$(COV_DIR)/obj-%.status: FORCE
+	@mkdir -p $(COV_DIR)
+	@if $(MAKE) --no-print-directory $(SUBMAKE_JOBS) $(COV_DIR)/obj-$*/Vcov; then echo pass > $@; \
+	  else echo fail > $@; fi
 
 # Keep builds and generated cases for the next run
 .PRECIOUS: $(COV_DIR)/obj-unit-%/Vcov.mk $(COV_DIR)/obj-%/Vcov $(COV_DIR)/top/%.gen $(COV_DIR)/top-allout/%.gen

@@ -18,6 +18,9 @@ module ym_tb
   localparam int OUTPUT_WAIT = (DEC_CORES > 1) ? 96 : 32;
   localparam longint unsigned COMPLETION_BASE = 256;
   localparam longint unsigned SOFT_READOUT_TAIL = 48;
+  localparam logic [31:0] ENC_IRQ_BITS = (32'(1) << IRQ_ENC_CMPL) | (32'(1) << IRQ_ENC_RING_HALT) |
+      (32'(1) << IRQ_ENC_CMPL_WRITE_ERR);
+  localparam int unsigned OTHER_CAUSE_WAIT = 16;
 
   logic i_clk;
   logic i_rst_n;
@@ -162,6 +165,11 @@ module ym_tb
   ym_tb_cover_budget #(.DEC_CORES(DEC_CORES)) u_cover_budget (.*);
 
   ym_tb_cover_soft #(.DEC_CORES(DEC_CORES)) u_cover_soft (.*);
+
+  ym_tb_cover_enc #(.Z_MAX(Z_MAX)) u_cover_enc (.*);
+
+  // Encode jobs and their port checks
+  ym_tb_enc #(.Z_MAX(Z_MAX)) u_enc (.*);
 
   // Register driver
   ym_tb_axil_drv u_regs (
@@ -348,8 +356,10 @@ module ym_tb
       out_writes_open <= 0;
       cmpl_writes_open <= 0;
     end else if (i_rst_n) begin
-      desc_ar_count <= desc_ar_count + 32'(o_m_axi_host_arvalid && i_m_axi_host_arready);
-      desc_reads_open <= desc_reads_open + 32'(o_m_axi_host_arvalid && i_m_axi_host_arready) -
+      desc_ar_count <= desc_ar_count +
+          32'(o_m_axi_host_arvalid && i_m_axi_host_arready && o_m_axi_host_arid == HOST_ID_DESC);
+      desc_reads_open <= desc_reads_open +
+          32'(o_m_axi_host_arvalid && i_m_axi_host_arready && o_m_axi_host_arid == HOST_ID_DESC) -
           32'(i_m_axi_host_rvalid && o_m_axi_host_rready && i_m_axi_host_rlast &&
               i_m_axi_host_rid == HOST_ID_DESC);
       out_aw_count <= out_aw_count +
@@ -581,22 +591,28 @@ module ym_tb
     else if (i_rst_n && o_m_axi_harq_awvalid && i_m_axi_harq_awready) harq_aw_count <= harq_aw_count + 1;
   end
 
-  // First cycle with a ready of the stream or the register writes since the soft reset
+  // First cycle with a ready of the stream since the soft reset
   always @(posedge i_clk) begin
-    if (srst_watch && srst_first_ready == '1 && (o_s_axis_llr_tready || o_s_axil_awready || o_s_axil_wready))
-      srst_first_ready <= cycle;
+    if (srst_watch && srst_first_ready == '1 && o_s_axis_llr_tready) srst_first_ready <= cycle;
   end
 
-  // Address offers that start a new burst on either master while the soft reset is watched
+  // Address offers that start a new burst of the decode direction while its soft reset is watched
   logic [3:0] master_pending_q;
   longint unsigned srst_burst_cycles[$];
 
   always @(posedge i_clk) begin
     logic [3:0] valid;
+    logic [3:0] decode;
     logic [3:0] ready;
     valid = {o_m_axi_host_awvalid, o_m_axi_host_arvalid, o_m_axi_harq_awvalid, o_m_axi_harq_arvalid};
+    decode = {
+      o_m_axi_host_awvalid && o_m_axi_host_awid inside {HOST_ID_OUT, HOST_ID_CMPL, HOST_ID_SOFT},
+      o_m_axi_host_arvalid && o_m_axi_host_arid == HOST_ID_DESC,
+      o_m_axi_harq_awvalid,
+      o_m_axi_harq_arvalid
+    };
     ready = {i_m_axi_host_awready, i_m_axi_host_arready, i_m_axi_harq_awready, i_m_axi_harq_arready};
-    if (srst_watch && (valid & ~master_pending_q) != '0) srst_burst_cycles.push_back(cycle);
+    if (srst_watch && (decode & ~master_pending_q) != '0) srst_burst_cycles.push_back(cycle);
     master_pending_q <= i_rst_n ? valid & ~ready : '0;
   end
 
@@ -756,6 +772,8 @@ module ym_tb
       note_error("soft_reset_at_harq_aw needs soft_reset_pause_beat");
     if (expect_completions > num_jobs)
       note_error($sformatf("%0d completions expected for %0d jobs", expect_completions, num_jobs));
+    u_enc.configure(cfg, num_jobs, perf_target_check, soft_reset_requested());
+    irq_enable = IRQ_W'(cfg.get("irq_enable", 0) | 64'(u_enc.irq_bits()));
 
     host_init = read_file("host_init.hex", FILE_MEM, 1);
     harq_init = read_file("harq_init.hex", FILE_MEM, 1);
@@ -781,6 +799,7 @@ module ym_tb
         note_error($sformatf(
                    "descriptors.hex holds %0d descriptors for %0d jobs", descriptors.size(), num_jobs));
     end
+    u_enc.load_files();
     if (soft_reset_requested()) begin
       host_after_reset = read_file("host_after_reset.hex", FILE_MEM, 1);
       expect_harq_after_reset = read_file("expect_harq_after_reset.hex", FILE_EXPECT, 0);
@@ -817,6 +836,10 @@ module ym_tb
     u_regs.rng = (seed * 32'h27D4_EB2F) ^ 32'h0246_8ACE | 32'h1;
     u_host_mem.rresp_err_id = int'(HOST_ID_DESC);
     u_host_mem.soft_id = int'(HOST_ID_SOFT);
+    u_host_mem.reorder = int'(cfg.get("host_reorder", 0));
+    if (u_host_mem.reorder > 90) u_host_mem.reorder = 90;
+    foreach (u_host_mem.id_apart[i])
+      u_host_mem.id_apart[i] = i inside {HOST_ID_ENC_DESC, HOST_ID_PAYLOAD, HOST_ID_ENC_OUT, HOST_ID_ENC_CMPL};
     u_host_mem.trace = case_flag("trace_bursts");
     u_harq_mem.trace = case_flag("trace_bursts");
 
@@ -834,6 +857,10 @@ module ym_tb
         "host_bresp_err": u_host_mem.bresp_err_at.push_back(cfg.inject[i].index);
         "soft_bresp_err": u_host_mem.soft_bresp_err_at.push_back(cfg.inject[i].index);
         "desc_rresp_err": u_host_mem.rresp_err_at.push_back(cfg.inject[i].index);
+        "enc_desc_rresp_err": u_host_mem.id_rresp_err_at[HOST_ID_ENC_DESC].push_back(cfg.inject[i].index);
+        "payload_rresp_err": u_host_mem.id_rresp_err_at[HOST_ID_PAYLOAD].push_back(cfg.inject[i].index);
+        "enc_out_bresp_err": u_host_mem.id_bresp_err_at[HOST_ID_ENC_OUT].push_back(cfg.inject[i].index);
+        "enc_cmpl_bresp_err": u_host_mem.id_bresp_err_at[HOST_ID_ENC_CMPL].push_back(cfg.inject[i].index);
         default: setup_error($sformatf("unknown inject kind %s", cfg.inject[i].kind));
       endcase
       $display("[tb] inject %s on burst %0d", cfg.inject[i].kind, cfg.inject[i].index);
@@ -857,6 +884,7 @@ module ym_tb
     deadline_irq_seen = 0;
     irq_clear_index = 0;
     srst_cmpl_index = 0;
+    u_enc.restart();
   endfunction
 
   // Reset everything, then write and read a register and offer a stream beat in the first cycle
@@ -1028,9 +1056,10 @@ module ym_tb
         while (o_irq !== 1'b1) @(posedge i_clk);
         u_regs.read_ok(REG_IRQ_STATUS, status);
         if (status[IRQ_DEADLINE]) deadline_irq_seen = 1;
-        if ((status[IRQ_W-1:0] & irq_enable) == 0)
+        if ((status[IRQ_W-1:0] & irq_enable) == 0 && !u_enc.active)
           note_error($sformatf("o_irq high but IRQ_STATUS %h has no enabled cause", status));
-        u_regs.write_ok(REG_IRQ_STATUS, status);
+        u_regs.write_ok(REG_IRQ_STATUS, status & ~ENC_IRQ_BITS);
+        if ((status & ~ENC_IRQ_BITS) == 0) repeat (OTHER_CAUSE_WAIT) @(posedge i_clk);
       end else begin
         repeat (20 + u_regs.next_rand() % 400) @(posedge i_clk);
       end
@@ -1241,8 +1270,14 @@ module ym_tb
     $display("[tb] hard reset test: reset after LLR beat %0d or cycle %0d", at_beat, at_cycle);
     reset_and_start();
     program_registers();
+    u_enc.program_registers();
     fork
-      run_jobs(0);
+      begin
+        fork
+          run_jobs(0);
+          u_enc.run();
+        join
+      end
       begin
         while (u_llr_src.sent < at_beat && (at_cycle == 0 || cycle < at_cycle)) @(posedge i_clk);
         repeat (u_regs.next_rand() % 64) @(posedge i_clk);
@@ -1366,19 +1401,68 @@ module ym_tb
       note_error($sformatf("no kernel-only side beside a held output within %0d cycles", KERNEL_ONLY_WAIT));
   endtask
 
+  // Soft reset with the slave open: the request and then the same write in every cycle the slave
+  // takes one, with reads that show the end. At a host burst that write is DESC_PROD, ignored
+  // while the reset lasts and applied from the first cycle after it, so its value differs from
+  // the index before the reset and from 0 where the jobs allow.
+  task automatic soft_reset_open(output longint unsigned last_busy_ar, output int unsigned held);
+    logic [AXIL_ADDR_W-1:0] addr;
+    logic [31:0] value;
+    longint unsigned first_idle_ar;
+    int unsigned previous;
+    int unsigned inside_reads;
+    previous = num_jobs % desc_size;
+    held = 0;
+    addr = REG_IRQ_ENABLE;
+    value = 32'(irq_enable);
+    if (host_soft_reset()) begin
+      u_host_mem.load(host_after_reset);
+      held = u_enc.stream_index(previous, int'(cfg.get("jobs_after_reset", 0)) % desc_size);
+      addr = REG_DESC_PROD;
+      value = held;
+    end else if (cfg.has("soft_reset_held_addr")) begin
+      addr = AXIL_ADDR_W'(cfg.get("soft_reset_held_addr", 0));
+      value = 32'(cfg.get("soft_reset_held_value", 0));
+    end
+    u_regs.stream_stop = 0;
+    fork
+      u_regs.write_stream(REG_CONTROL, 32'h3, addr, value);
+      begin
+        while (u_regs.stream_answered.size() == 0) @(posedge i_clk);
+        srst_first_ready = '1;
+        srst_watch = 1;
+        if (host_soft_reset()) begin
+          check_host_soft_reset();
+          u_llr_src.pause_at = -1;
+        end
+        $display("[tb] cycle %0d: soft reset requested", cycle);
+        u_enc.watch_reset(1, host_soft_reset(), previous, last_busy_ar, first_idle_ar, inside_reads);
+        repeat (4) @(posedge i_clk);
+        u_regs.stream_stop = 1;
+      end
+    join
+    srst_watch = 0;
+    u_enc.check_stream(last_busy_ar, first_idle_ar, "decode");
+    foreach (srst_burst_cycles[i]) begin
+      if (srst_burst_cycles[i] <= last_busy_ar)
+        note_error($sformatf(
+                   "new burst offered on a master in cycle %0d, during the soft reset", srst_burst_cycles[i]
+                   ));
+    end
+    srst_burst_cycles.delete();
+    $display("[tb] soft reset: %0d writes of register %h = %h, %0d index reads inside the reset",
+             u_regs.stream_taken.size() - 1, addr, value, inside_reads);
+  endtask
+
   // Soft reset in mid-packet or during HARQ writes, then the jobs listed after it
   task automatic soft_reset_case();
     longint unsigned at_beat;
     longint unsigned delay;
     int unsigned jobs_after;
     logic [31:0] data;
-    logic [31:0] status;
     longint unsigned last_busy_ar;
-    longint unsigned write_b_cycle;
-    bit in_progress;
-    bit time_seen_in_reset;
+    int unsigned held;
     jobs_after = int'(cfg.need("jobs_after_reset"));
-    time_seen_in_reset = 0;
     delay = 0;
     if (cfg.has("soft_reset_at_beat")) begin
       at_beat = cfg.need("soft_reset_at_beat");
@@ -1404,86 +1488,27 @@ module ym_tb
       else harq_soft_reset_trigger();
     end
 
-    // Request the soft reset and watch the readies from its write response on. At a host burst
-    // the new descriptors are in place first, because the write of DESC_PROD offered during the
-    // reset must land on the cleared indices as soon as it ends.
+    // Request the soft reset and watch it to its end
     irq_check_en <= 1'b0;
     srst_taken = 0;
-    if (host_soft_reset()) begin
-      logic [1:0] resp;
-      u_host_mem.load(host_after_reset);
-      u_regs.write32(REG_CONTROL, 32'h3, resp, 1'b1);
-      if (resp !== AXI_RESP_OKAY) note_error($sformatf("CONTROL write got response %0d", resp));
-      check_host_soft_reset();
-      u_llr_src.pause_at = -1;
-    end else begin
-      u_regs.write_ok(REG_CONTROL, 32'h3);
-    end
-    srst_first_ready = '1;
-    srst_watch = 1;
-    $display("[tb] cycle %0d: soft reset requested", cycle);
-
-    // A register write offered during the soft reset must wait for its end
-    last_busy_ar = 0;
-    write_b_cycle = 0;
-    fork
-      begin
-        if (host_soft_reset()) u_regs.write_ok(REG_DESC_PROD, jobs_after % desc_size);
-        else if (cfg.has("soft_reset_held_addr"))
-          u_regs.write_ok(AXIL_ADDR_W'(cfg.get("soft_reset_held_addr", 0)), 32'(cfg.get(
-                          "soft_reset_held_value", 0)));
-        else u_regs.write_ok(REG_IRQ_ENABLE, 32'(irq_enable));
-        write_b_cycle = u_regs.last_b_cycle;
-      end
-      begin
-        in_progress = 1;
-        while (in_progress) begin
-          u_regs.read_ok(REG_STATUS, status);
-          u_regs.read_ok(REG_CONTROL, data);
-          in_progress = data[1];
-          if (in_progress) begin
-            last_busy_ar = u_regs.last_ar_cycle;
-
-            // TIME keeps counting through a soft reset
-            if (time_written && !time_seen_in_reset) begin
-              check_time("TIME during the soft reset");
-              time_seen_in_reset = 1;
-            end
-            if (!status[1])
-              note_error($sformatf("STATUS %h shows no soft reset while CONTROL %h does", status, data));
-            if (srst_first_ready <= last_busy_ar)
-              note_error($sformatf("ready high in cycle %0d during the soft reset", srst_first_ready));
-          end
-        end
-      end
-    join
-    srst_watch = 0;
-    if (last_busy_ar != 0 && write_b_cycle <= last_busy_ar)
-      note_error("register write accepted during the soft reset");
-    foreach (srst_burst_cycles[i]) begin
-      if (srst_burst_cycles[i] <= last_busy_ar)
-        note_error($sformatf(
-                   "new burst offered on a master in cycle %0d, during the soft reset", srst_burst_cycles[i]
-                   ));
-    end
-    srst_burst_cycles.delete();
+    soft_reset_open(last_busy_ar, held);
     $display("[tb] cycle %0d: soft reset done, last seen in progress at cycle %0d", cycle, last_busy_ar);
 
-    // Ring indices cleared, configuration kept. The DESC_PROD write held during the reset has
-    // started the new jobs, so their fetch may already have moved DESC_CONS.
+    // Ring indices cleared, configuration kept. At a host burst the DESC_PROD writes taken right
+    // after the reset have started new jobs, so their fetch may already have moved DESC_CONS.
     if (cfg.get("soft_reset_held_addr", 0) == 64'(REG_BUDGET_RESERVE))
       budget_reserve = RESV_UNIT_W'(cfg.get("soft_reset_held_value", 0));
-    u_regs.write_ok(REG_IRQ_STATUS, '1);
+    u_regs.write_ok(REG_IRQ_STATUS, u_enc.active ? ~ENC_IRQ_BITS : '1);
     deadline_irq_seen = 0;
     irq_clear_index = cmpl_entry.size();
     srst_cmpl_index = cmpl_entry.size();
     u_soft_check.soft_reset_done();
     if (host_soft_reset()) begin
       expect_reg(REG_CMPL_PROD, 0, '1, "CMPL_PROD after soft reset");
-      expect_reg(REG_DESC_PROD, jobs_after % desc_size, '1, "DESC_PROD written during the soft reset");
+      expect_reg(REG_DESC_PROD, held, '1, "DESC_PROD written after the soft reset");
       u_regs.read_ok(REG_DESC_CONS, data);
-      if (data > jobs_after)
-        note_error($sformatf("DESC_CONS %0d after the soft reset, %0d jobs submitted", data, jobs_after));
+      if (data > held)
+        note_error($sformatf("DESC_CONS %0d after the soft reset, %0d jobs submitted", data, held));
     end else begin
       expect_reg(REG_DESC_PROD, 0, '1, "DESC_PROD after soft reset");
       expect_reg(REG_DESC_CONS, 0, '1, "DESC_CONS after soft reset");
@@ -1492,6 +1517,11 @@ module ym_tb
     expect_reg(REG_CMPL_CONS, 0, '1, "CMPL_CONS after soft reset");
     expect_reg(REG_CONTROL, 32'h1, 32'h3, "CONTROL after soft reset");
     check_config_registers("after soft reset");
+    if (u_enc.active) begin
+      expect_reg(REG_ENC_CONTROL, 32'(1) << ENC_CONTROL_ENABLE, 32'(1) << ENC_CONTROL_ENABLE,
+                 "ENC_CONTROL after the decode soft reset");
+      u_enc.check_config("after the decode soft reset");
+    end
     irq_check_en <= 1'b1;
 
     // Completions posted before the reset, and the HARQ memory the reset left
@@ -1517,6 +1547,8 @@ module ym_tb
     if (!host_soft_reset()) begin
       u_host_mem.load(host_after_reset);
       u_llr_src.pause_at = -1;
+      u_regs.write_ok(REG_DESC_PROD, jobs_after % desc_size);
+    end else if (held != jobs_after % desc_size) begin
       u_regs.write_ok(REG_DESC_PROD, jobs_after % desc_size);
     end
     submitted = jobs_after;
@@ -2022,6 +2054,7 @@ module ym_tb
     if (expect_harq_bursts != null) compare_harq_bursts(expect_harq_bursts);
     check_completions();
     u_soft_check.final_check(cmpl_entry.size());
+    u_enc.final_checks();
     for (int i = 0; i < expect_regs.size(); i++) begin
       expect_reg(AXIL_ADDR_W'(expect_regs.addr[i]), expect_regs.data[i][31:0], expect_regs.mask[i][31:0],
                  "end of case");
@@ -2043,8 +2076,12 @@ module ym_tb
     if (case_flag("hard_reset")) hard_reset_in_traffic();
     reset_and_start();
     program_registers();
-    if (soft_reset_requested()) soft_reset_case();
-    else run_jobs(1);
+    u_enc.program_registers();
+    fork
+      if (soft_reset_requested()) soft_reset_case();
+      else run_jobs(1);
+      u_enc.run();
+    join
     final_checks();
     finish_case();
   end

@@ -5,7 +5,8 @@ module ym_tb_axi_check
   import ym_tb_pkg::*;
 #(
   parameter string NAME = "axi",
-  parameter int unsigned MAX_BURSTS = 0
+  parameter int unsigned MAX_BURSTS = 0,
+  parameter bit BUS_RULE = 1'b0
 ) (
   input logic i_clk,
   input logic i_rst_n,
@@ -94,20 +95,53 @@ module ym_tb_axi_check
   ))
   else note_error($sformatf("%s: R changed while stalled", NAME));
 
-  // Burst shape
+  // Burst shape. Under the bus rule of the design a run is cut at every 1 KB boundary, so no burst
+  // crosses one, and write data never comes before the first cycle its burst's address is offered.
+  localparam int unsigned BOUNDARY = BUS_RULE ? 1024 : 4096;
+
+  function automatic bit shape_ok(logic [AXI_ADDR_W-1:0] addr, logic [AXI_LEN_W-1:0] len, logic [2:0] size,
+                                  logic [1:0] burst);
+    return burst == AXI_BURST_INCR && size == AXI_SIZE_64B && len < AXI_MAX_BURST && addr[5:0] == 0 &&
+        int'(addr[11:0]) % BOUNDARY + (int'(len) + 1) * 64 <= BOUNDARY;
+  endfunction
+
   a_aw_shape :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_awvalid |-> i_awburst == AXI_BURST_INCR && i_awsize == AXI_SIZE_64B &&
-                  i_awlen < AXI_MAX_BURST && i_awaddr[5:0] == 0 &&
-                  ({1'b0, i_awaddr[11:0]} + ({5'b0, i_awlen} + 13'd1) * 13'd64) <= 13'd4096)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_awvalid |-> shape_ok(
+      i_awaddr, i_awlen, i_awsize, i_awburst
+  ))
   else note_error($sformatf("%s: AW %h len %0d breaks the burst rules", NAME, i_awaddr, i_awlen));
 
   a_ar_shape :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_arvalid |-> i_arburst == AXI_BURST_INCR && i_arsize == AXI_SIZE_64B &&
-                  i_arlen < AXI_MAX_BURST && i_araddr[5:0] == 0 &&
-                  ({1'b0, i_araddr[11:0]} + ({5'b0, i_arlen} + 13'd1) * 13'd64) <= 13'd4096)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_arvalid |-> shape_ok(
+      i_araddr, i_arlen, i_arsize, i_arburst
+  ))
   else note_error($sformatf("%s: AR %h len %0d breaks the burst rules", NAME, i_araddr, i_arlen));
+
+  if (BUS_RULE) begin : g_bus_rule
+    int unsigned aw_offered;
+    int unsigned w_started;
+    logic aw_pending;
+    logic w_inside;
+
+    always @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        aw_offered <= 0;
+        w_started <= 0;
+        aw_pending <= 1'b0;
+        w_inside <= 1'b0;
+      end else begin
+        aw_offered <= aw_offered + 32'(i_awvalid && !aw_pending);
+        aw_pending <= i_awvalid && !i_awready;
+        w_started <= w_started + 32'(i_wvalid && i_wready && !w_inside);
+        if (i_wvalid && i_wready) w_inside <= !i_wlast;
+      end
+    end
+
+    a_w_after_aw :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wvalid && !w_inside |-> aw_offered + 32'(i_awvalid && !aw_pending) > w_started)
+    else note_error($sformatf("%s: write data of burst %0d before its address", NAME, w_started + 1));
+  end
 
   // Outstanding bursts per direction
   if (MAX_BURSTS != 0) begin : g_limit

@@ -63,6 +63,13 @@ module ym_tb_axi_mem
   int soft_id = -1;
   bit trace = 0;
 
+  // IDs whose bursts are counted apart, each with its own error list, and the percent of
+  // choices in which a read beat or write response of another ID overtakes the oldest one
+  bit id_apart[2**AXI_ID_W];
+  int unsigned id_bresp_err_at[2**AXI_ID_W][$];
+  int unsigned id_rresp_err_at[2**AXI_ID_W][$];
+  int unsigned reorder = 0;
+
   // Statistics since the last model reset
   longint unsigned cycle = 0;
   int unsigned write_bursts = 0;
@@ -74,6 +81,9 @@ module ym_tb_axi_mem
   int unsigned read_beats = 0;
   int unsigned reads_open = 0;
   int unsigned error_responses = 0;
+  int unsigned id_writes[2**AXI_ID_W];
+  int unsigned id_reads[2**AXI_ID_W];
+  int unsigned reordered = 0;
 
   logic [AXI_DATA_W-1:0] mem[logic [AXI_ADDR_W-1:0]];
 
@@ -185,19 +195,52 @@ module ym_tb_axi_mem
     read_beats = 0;
     reads_open = 0;
     error_responses = 0;
+    reordered = 0;
+    foreach (id_writes[i]) id_writes[i] = 0;
+    foreach (id_reads[i]) id_reads[i] = 0;
   endfunction
 
-  // Apply one answered write burst
-  function automatic void commit_write(ym_tb_bresp_t response);
+  // Apply one answered write burst, whose beats start at the given place of the pending beats
+  function automatic void commit_write(ym_tb_bresp_t response, int unsigned first);
     ym_tb_wbeat_t beat;
     logic [AXI_DATA_W-1:0] mask;
     for (int i = 0; i < int'(response.beats); i++) begin
-      beat = w_pending.pop_front();
+      beat = w_pending[first];
+      w_pending.delete(first);
       if (response.resp == AXI_RESP_OKAY) begin
         mask = byte_mask(beat.strb);
         put_beat(beat.addr, (get_beat(beat.addr) & ~mask) | (beat.data & mask));
       end
     end
+  endfunction
+
+  // Oldest due entry of an ID other than the head's that has no older entry of its own ID, or -1
+  function automatic int overtaker_b();
+    bit older[2**AXI_ID_W];
+    foreach (older[i]) older[i] = 0;
+    if (b_queue.size() < 2) return -1;
+    older[b_queue[0].id] = 1;
+    for (int i = 1; i < b_queue.size(); i++) begin
+      if (!older[b_queue[i].id] && b_queue[i].due <= cycle) return i;
+      older[b_queue[i].id] = 1;
+    end
+    return -1;
+  endfunction
+
+  function automatic int overtaker_r();
+    bit older[2**AXI_ID_W];
+    foreach (older[i]) older[i] = 0;
+    if (r_queue.size() < 2) return -1;
+    older[r_queue[0].id] = 1;
+    for (int i = 1; i < r_queue.size(); i++) begin
+      if (!older[r_queue[i].id] && r_queue[i].due <= cycle) return i;
+      older[r_queue[i].id] = 1;
+    end
+    return -1;
+  endfunction
+
+  function automatic bit take_other();
+    return reorder != 0 && (next_rand() % 100) < reorder;
   endfunction
 
   always @(posedge i_clk) begin
@@ -207,6 +250,8 @@ module ym_tb_axi_mem
     ym_tb_rbeat_t read_beat;
     logic [1:0] resp;
     logic [AXI_LEN_W-1:0] len;
+    int pick;
+    int unsigned first;
 
     if (!i_rst_n) begin
       reset_state();
@@ -264,10 +309,14 @@ module ym_tb_axi_mem
           w_pending.push_back(beat);
         end
 
-        // Soft-output bursts are counted apart, because they interleave with the others by timing
+        // Soft-output bursts are counted apart, because they interleave with the others by timing,
+        // and so are the bursts of every ID marked apart
+        id_writes[aw.id]++;
         if (soft_id >= 0 && int'(aw.id) == soft_id) begin
           soft_writes++;
           resp = listed(soft_bresp_err_at, soft_writes) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+        end else if (id_apart[aw.id]) begin
+          resp = listed(id_bresp_err_at[aw.id], id_writes[aw.id]) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
         end else begin
           counted_writes++;
           resp = listed(bresp_err_at, counted_writes) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
@@ -279,11 +328,18 @@ module ym_tb_axi_mem
         b_queue.push_back('{id: aw.id, resp: resp, due: cycle + latency(), beats: aw.len + 1});
       end
 
-      // Write responses, the data becomes visible when its response is issued
+      // Write responses, the data becomes visible when its response is issued. Responses of one ID
+      // keep their order, those of different IDs may pass each other.
       if (!o_bvalid || i_bready) begin
-        if (b_queue.size() > 0 && b_queue[0].due <= cycle && !withhold()) begin
-          response = b_queue.pop_front();
-          commit_write(response);
+        pick = (b_queue.size() > 0 && take_other()) ? overtaker_b() : -1;
+        if (pick < 0 && b_queue.size() > 0 && b_queue[0].due <= cycle) pick = 0;
+        if (pick >= 0 && !withhold()) begin
+          first = 0;
+          for (int i = 0; i < pick; i++) first += int'(b_queue[i].beats);
+          if (pick != 0) reordered++;
+          response = b_queue[pick];
+          b_queue.delete(pick);
+          commit_write(response, first);
           o_bvalid <= 1'b1;
           o_bid <= response.id;
           o_bresp <= response.resp;
@@ -308,9 +364,11 @@ module ym_tb_axi_mem
               i_arlen + 1,
               i_arid
           );
+        id_reads[i_arid]++;
         if (rresp_err_id < 0 || int'(i_arid) == rresp_err_id) counted_reads++;
         resp = ((rresp_err_id < 0 || int'(i_arid) == rresp_err_id) && listed(rresp_err_at, counted_reads)) ?
             AXI_RESP_SLVERR : AXI_RESP_OKAY;
+        if (id_apart[i_arid] && listed(id_rresp_err_at[i_arid], id_reads[i_arid])) resp = AXI_RESP_SLVERR;
         if (resp != AXI_RESP_OKAY) begin
           error_responses++;
           $display("[tb] %s: SLVERR on read burst %0d at %h", NAME, counted_reads, i_araddr);
@@ -327,14 +385,18 @@ module ym_tb_axi_mem
         end
       end
 
-      // Read data, in order of the addresses
+      // Read data in order of the addresses within an ID; beats of different IDs may interleave
       if (o_rvalid && i_rready) begin
         read_beats++;
         if (o_rlast) reads_open--;
       end
       if (!o_rvalid || i_rready) begin
-        if (r_queue.size() > 0 && r_queue[0].due <= cycle && !withhold()) begin
-          read_beat = r_queue.pop_front();
+        pick = (r_queue.size() > 0 && take_other()) ? overtaker_r() : -1;
+        if (pick < 0 && r_queue.size() > 0 && r_queue[0].due <= cycle) pick = 0;
+        if (pick >= 0 && !withhold()) begin
+          if (pick != 0) reordered++;
+          read_beat = r_queue[pick];
+          r_queue.delete(pick);
           o_rvalid <= 1'b1;
           o_rdata <= read_beat.data;
           o_rid <= read_beat.id;

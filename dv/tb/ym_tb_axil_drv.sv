@@ -171,6 +171,63 @@ module ym_tb_axil_drv
     if (resp !== AXI_RESP_OKAY) note_error($sformatf("register read %h got response %0d", addr, resp));
   endtask
 
+  // Offer a first write and then the same second write in every cycle, with BREADY high, until
+  // stream_stop is set. Every write that completes both handshakes is noted with its cycle, and
+  // every response with its cycle.
+  bit stream_stop = 0;
+  longint unsigned stream_taken[$];
+  longint unsigned stream_answered[$];
+
+  task automatic write_stream(input logic [AXIL_ADDR_W-1:0] first_addr,
+                              input logic [AXIL_DATA_W-1:0] first_data, input logic [AXIL_ADDR_W-1:0] addr,
+                              input logic [AXIL_DATA_W-1:0] data);
+    int unsigned aw_count;
+    int unsigned w_count;
+    bit aw_now;
+    bit w_now;
+    while (write_busy) @(posedge i_clk);
+    write_busy = 1;
+    stream_taken.delete();
+    stream_answered.delete();
+    aw_count = 0;
+    w_count = 0;
+    @(posedge i_clk);
+    o_awaddr <= first_addr;
+    o_wdata <= first_data;
+    o_wstrb <= '1;
+    o_awvalid <= 1'b1;
+    o_wvalid <= 1'b1;
+    o_bready <= 1'b1;
+    do begin
+      @(posedge i_clk);
+      aw_now = o_awvalid && i_awready === 1'b1;
+      w_now = o_wvalid && i_wready === 1'b1;
+      aw_count += 32'(aw_now);
+      w_count += 32'(w_now);
+      if (aw_now) o_awaddr <= addr;
+      if (w_now) o_wdata <= data;
+      if ((aw_now || w_now) && stream_taken.size() < (aw_count < w_count ? aw_count : w_count)) begin
+        stream_taken.push_back(cycle);
+        last_aw_cycle = cycle;
+        last_w_cycle = cycle;
+      end
+      if (i_bvalid === 1'b1) begin
+        stream_answered.push_back(cycle);
+        last_b_cycle = cycle;
+      end
+
+      // Once stopped, end each channel after a handshake that leaves it even with the other, because
+      // an offer may not be withdrawn, then collect the remaining responses
+      o_awvalid <= !(stream_stop && (aw_now || !o_awvalid) && aw_count >= w_count);
+      o_wvalid <= !(stream_stop && (w_now || !o_wvalid) && w_count >= aw_count);
+    end while (!stream_stop || aw_count != w_count || stream_answered.size() < stream_taken.size());
+    o_awvalid <= 1'b0;
+    o_wvalid <= 1'b0;
+    o_bready <= 1'b0;
+    writes += stream_taken.size();
+    write_busy = 0;
+  endtask
+
   // A write and a read whose addresses are offered in the same cycle
   task automatic write_read_together(
       input logic [AXIL_ADDR_W-1:0] write_addr, input logic [AXIL_DATA_W-1:0] write_data,

@@ -107,7 +107,8 @@ module ym_tb_checker
   // Memory ports
   ym_tb_axi_check #(
     .NAME("m_axi_host"),
-    .MAX_BURSTS(0)
+    .MAX_BURSTS(0),
+    .BUS_RULE(1'b1)
   ) u_host_check (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
@@ -144,7 +145,8 @@ module ym_tb_checker
 
   ym_tb_axi_check #(
     .NAME("m_axi_harq"),
-    .MAX_BURSTS(8)
+    .MAX_BURSTS(8),
+    .BUS_RULE(1'b1)
   ) u_harq_check (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
@@ -179,16 +181,35 @@ module ym_tb_checker
     .i_rlast(i_m_axi_harq_rlast)
   );
 
-  // Host port IDs
+  // Host port IDs and the burst length of each source
   a_host_write_id :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_m_axi_host_awvalid |-> o_m_axi_host_awid inside {HOST_ID_OUT, HOST_ID_CMPL, HOST_ID_SOFT})
+    o_m_axi_host_awvalid |-> o_m_axi_host_awid inside {HOST_ID_OUT, HOST_ID_CMPL, HOST_ID_SOFT,
+                                                       HOST_ID_ENC_OUT, HOST_ID_ENC_CMPL})
   else note_error($sformatf("m_axi_host: write ID %0d", o_m_axi_host_awid));
 
   a_host_read_id :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_m_axi_host_arvalid |-> o_m_axi_host_arid == HOST_ID_DESC)
+    o_m_axi_host_arvalid |-> o_m_axi_host_arid inside {HOST_ID_DESC, HOST_ID_ENC_DESC, HOST_ID_PAYLOAD})
   else note_error($sformatf("m_axi_host: read ID %0d", o_m_axi_host_arid));
+
+  a_host_desc_len :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_m_axi_host_arvalid && o_m_axi_host_arid inside {HOST_ID_DESC, HOST_ID_ENC_DESC} |->
+        o_m_axi_host_arlen == '0)
+  else
+    note_error(
+        $sformatf(
+        "m_axi_host: descriptor read of ID %0d with %0d beats", o_m_axi_host_arid, o_m_axi_host_arlen + 1));
+
+  a_host_cmpl_len :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_m_axi_host_awvalid && o_m_axi_host_awid inside {HOST_ID_CMPL, HOST_ID_ENC_CMPL} |->
+        o_m_axi_host_awlen == ((o_m_axi_host_awid == HOST_ID_CMPL) ? AXI_LEN_W'(CMPL_BEATS - 1) : '0))
+  else
+    note_error(
+        $sformatf(
+        "m_axi_host: completion write of ID %0d with %0d beats", o_m_axi_host_awid, o_m_axi_host_awlen + 1));
 
   // Slave outputs idle in reset, from its second cycle
   a_slave_reset_idle :
@@ -318,6 +339,63 @@ module ym_tb_checker
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     quiet_cycles > IRQ_SETTLE && !cmpl_pending && !write_open |-> !o_irq)
   else note_error("o_irq high after IRQ_STATUS was cleared with no completion since");
+
+  // Encode completion cause, followed in the same way where the design has it. Its cause is set
+  // by every response of an encode completion write, because ENC_CMPL_PROD advances on each.
+  if (IRQ_W > IRQ_ENC_CMPL) begin : g_enc_irq
+    logic enc_pending;
+    logic enc_in_window;
+    logic enc_ambiguous;
+    int unsigned enc_on_cycles;
+    int unsigned both_quiet_cycles;
+    logic enc_posted;
+    logic only_completions;
+
+    assign enc_posted = i_m_axi_host_bvalid && o_m_axi_host_bready && i_m_axi_host_bid == HOST_ID_ENC_CMPL;
+    assign only_completions = enable_shadow != '0 &&
+        (enable_shadow & ~(IRQ_W'(1 << IRQ_CMPL) | IRQ_W'(1 << IRQ_ENC_CMPL))) == '0;
+
+    always @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        enc_pending <= 1'b0;
+        enc_in_window <= 1'b0;
+        enc_ambiguous <= 1'b0;
+      end else begin
+        if (!write_open && ((i_s_axil_awvalid && o_s_axil_awready) || (i_s_axil_wvalid && o_s_axil_wready)))
+          enc_in_window <= enc_posted;
+        else if (enc_posted) enc_in_window <= 1'b1;
+        if (enc_posted) enc_pending <= 1'b1;
+        if (o_s_axil_bvalid && i_s_axil_bready && write_open && write_addr == REG_IRQ_STATUS &&
+            write_data[IRQ_ENC_CMPL]) begin
+          enc_pending <= enc_posted;
+          enc_ambiguous <= enc_in_window && !enc_posted;
+        end else if (enc_posted) begin
+          enc_ambiguous <= 1'b0;
+        end
+      end
+    end
+
+    always @(posedge i_clk) begin
+      if (!i_rst_n || !i_irq_check_en || write_open) begin
+        enc_on_cycles <= 0;
+        both_quiet_cycles <= 0;
+      end else begin
+        enc_on_cycles <= (enable_shadow[IRQ_ENC_CMPL] && enc_pending && !enc_ambiguous) ? enc_on_cycles + 1 : 0;
+        both_quiet_cycles <= (only_completions && !cmpl_pending && !ambiguous && !enc_pending &&
+                              !enc_ambiguous) ? both_quiet_cycles + 1 : 0;
+      end
+    end
+
+    a_irq_enc_posted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      enc_on_cycles > IRQ_SETTLE && enc_pending && !write_open |-> o_irq)
+    else note_error("o_irq low after an encode completion was posted with its interrupt enabled");
+
+    a_irq_both_cleared :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      both_quiet_cycles > IRQ_SETTLE && !cmpl_pending && !enc_pending && !write_open |-> !o_irq)
+    else note_error("o_irq high after IRQ_STATUS was cleared with no completion of either direction since");
+  end
 
   // Packet ends and completion writes, matched by tag in order
   longint unsigned port_cycle;

@@ -879,19 +879,15 @@ module ym_tb_cover
       packet_beats = 0;
     end else begin
 
-      // Descriptor reads and ring wrap
-      if (o_m_axi_host_arvalid && i_m_axi_host_arready) begin
-        if (o_m_axi_host_arid == HOST_ID_DESC) begin
-          if (desc_reads != 0 && o_m_axi_host_araddr == desc_base) rings.sample(RG_DESC_WRAP);
-          desc_reads++;
-        end
+      // Descriptor reads and ring wrap; the encode direction has cover points of its own
+      if (o_m_axi_host_arvalid && i_m_axi_host_arready && o_m_axi_host_arid == HOST_ID_DESC) begin
+        if (desc_reads != 0 && o_m_axi_host_araddr == desc_base) rings.sample(RG_DESC_WRAP);
+        desc_reads++;
         host_reads_open++;
       end
-      if (i_m_axi_host_rvalid && o_m_axi_host_rready) begin
-        if (i_m_axi_host_rid == HOST_ID_DESC && i_m_axi_host_rresp == AXI_RESP_OKAY)
-          sample_descriptor(i_m_axi_host_rdata);
-        if (i_m_axi_host_rid == HOST_ID_DESC && i_m_axi_host_rresp != AXI_RESP_OKAY)
-          errors.sample(ER_DESC_READ);
+      if (i_m_axi_host_rvalid && o_m_axi_host_rready && i_m_axi_host_rid == HOST_ID_DESC) begin
+        if (i_m_axi_host_rresp == AXI_RESP_OKAY) sample_descriptor(i_m_axi_host_rdata);
+        else errors.sample(ER_DESC_READ);
         if (i_m_axi_host_rlast && host_reads_open != 0) host_reads_open--;
       end
 
@@ -905,7 +901,7 @@ module ym_tb_cover
       end
       if (i_m_axi_host_bvalid && o_m_axi_host_bready) begin
         if (host_writes_open[i_m_axi_host_bid] != 0) host_writes_open[i_m_axi_host_bid]--;
-        if (i_m_axi_host_bresp != AXI_RESP_OKAY)
+        if (i_m_axi_host_bresp != AXI_RESP_OKAY && i_m_axi_host_bid inside {HOST_ID_OUT, HOST_ID_CMPL, HOST_ID_SOFT})
           errors.sample(i_m_axi_host_bid == HOST_ID_CMPL ? ER_CMPL_WRITE : ER_OUT_WRITE);
       end
 

@@ -49,6 +49,13 @@ module ym_tb_stream_src
     end
   endfunction
 
+  // Place a beat ahead of the beats still to send; it must not be called while a beat is offered
+  function automatic void put_front(logic [TAG_W-1:0] user, logic last, logic [AXI_DATA_W-1:0] data);
+    queue_user.push_front(user);
+    queue_last.push_front(last);
+    queue_data.push_front(data);
+  endfunction
+
   function automatic int unsigned pending();
     return queue_data.size();
   endfunction

@@ -467,7 +467,7 @@ def test_generated_soft_vectors(tmp_path):
     regs = {int(a, 16): (int(v, 16), int(m, 16))
             for a, v, m in (line.split() for line in (tmp_path / "expect_regs.txt").read_text().splitlines())}
     assert regs[0x0C8] == (2 + 1 + 1, 0xFFFFFFFF)
-    assert regs[0x004][0] == 0x00010003
+    assert regs[0x004][0] == 0x00010004
     assert regs[0x080][0] == 1
 
 

@@ -10,7 +10,7 @@ T_TAIL = 160
 AGE = 8
 
 # Soft output constants of the interface specification (Soft output, Budget)
-T_SOFT_WAIT = 56
+T_SOFT_WAIT = 51
 SOFT_DRAIN_COLS = 66
 T_DRAIN_FIXED = 9
 T_TAIL_SOFT = T_TAIL + SOFT_DRAIN_COLS + T_DRAIN_FIXED

@@ -9,6 +9,7 @@ import numpy as np
 from . import budget, regs, soft, tables
 from .derive import code_block_geometry, derive
 from .descriptor import DESC_BYTES, Descriptor
+from .enc_case import EncodeCase
 from .harq import HEADER_BYTES, UPDATING, BusCounter, Header, buffer_bytes, column_addr, column_beats, runs_of
 from .memory import ByteMemory, beat_hex
 from .system import CMPL_BYTES, END_TIME_BYTE, STOP_BYTE, Subsystem
@@ -76,8 +77,11 @@ JOB_KEYS = set(JOB_DEFAULTS) | {
     "A", "G", "E", "harq", "snr_db", "error_free", "seed", "tag", "cookie", "fault",
     "raw", "raw_add", "new_data", "packet_beats", "name",
     "preload", "after_reset", "complete", "inject", "desc_read_err", "block_snr_db",
-    "min_iter", "expect_late", "sweep", "raw_bytes", "soft_addr",
+    "min_iter", "expect_late", "sweep", "raw_bytes", "soft_addr", "loopback", "missing_packet",
 }
+
+# Fields of a loopback decode job taken from its encode job
+LOOPBACK_FIELDS = {"bg": "bg", "A": "A", "qm": "qm", "nl": "nl", "rv": "rv", "lbrm": "lbrm", "tbs_lbrm": "tbs_lbrm"}
 
 # Error responses the model places on bursts of one job, by the memory model's counter
 INJECT_KINDS = ("harq_bresp_err", "harq_rresp_err", "host_bresp_err", "soft_bresp_err")
@@ -121,7 +125,7 @@ def _job_spec(raw, defaults, index):
     unknown = set(spec) - JOB_KEYS
     if unknown:
         raise ValueError(f"job {index}: unknown keys {sorted(unknown)}")
-    if "A" not in spec:
+    if "A" not in spec and "loopback" not in spec:
         raise ValueError(f"job {index}: A is required")
     return spec
 
@@ -251,6 +255,8 @@ class CaseBuilder:
         self.specs = [_job_spec(job, defaults, k) for k, job in enumerate(listed)]
         self.jobs = []
         self.log = []
+        self.enc = EncodeCase(case, self.config, self.seed, name) if case.get("enc_jobs") else None
+        self.stalled = None
 
     # Addresses
     def _layout(self, descs):
@@ -296,14 +302,43 @@ class CaseBuilder:
             if desc.harq_en:
                 desc.harq_addr = self.harq_addr[spec["harq"]]
 
+    def _link_loopback(self):
+        """A loopback decode job takes the parameters of its encode job."""
+        for k, spec in enumerate(self.specs):
+            source = spec.get("loopback")
+            if source is None:
+                continue
+            if self.enc is None or not 0 <= int(source) < len(self.enc.specs):
+                raise ValueError(f"job {k}: loopback names no encode job")
+            if k != int(source):
+                raise ValueError(f"job {k}: a loopback decode job must sit at the index of its encode job")
+            enc_spec = self.enc.specs[int(source)]
+            for ours, theirs in LOOPBACK_FIELDS.items():
+                spec[ours] = enc_spec[theirs]
+            spec.pop("E", None)
+            spec["G"] = self.enc._nominal(int(source), enc_spec).g
+
+    def _decode_end(self, descs):
+        """First address above every decode ring and output region."""
+        ends = [self.desc_base + DESC_BYTES * self.desc_size, self.cmpl_base + CMPL_BYTES * self.cmpl_size]
+        for desc in descs:
+            ends.append(desc.out_addr + -(-desc.tbs // 8) + 64)
+            if desc.soft_en:
+                ends.append(desc.soft_addr + desc.g + 64)
+        return max(ends)
+
     # Job preparation
     def prepare(self):
+        if self.enc:
+            self._link_loopback()
         descs = []
         for k, spec in enumerate(self.specs):
             if spec["harq_en"] and "harq" not in spec:
                 raise ValueError(f"job {k}: harq_en needs a harq buffer id")
             descs.append(_nominal_desc(spec, k, self.seed))
         self._layout(descs)
+        if self.enc:
+            self.enc.prepare(self.config["z_max"], self._decode_end(descs))
 
         processes = {}
         for k, (spec, desc) in enumerate(zip(self.specs, descs)):
@@ -335,6 +370,15 @@ class CaseBuilder:
             if not p.legal:
                 beats = int(spec.get("packet_beats", 2))
                 job.packets.append(Packet(desc.tag, rng.integers(-128, 128, beats * BEAT_LLRS)))
+                self.jobs.append(job)
+                continue
+
+            # Send an encode job's bits as saturated LLRs
+            if spec.get("loopback") is not None:
+                source = int(spec["loopback"])
+                job.info_bits = np.unpackbits(self.enc.jobs[source].payload)
+                llrs = self.enc.llrs(source)
+                job.packets.append(Packet(desc.tag, _packet_lanes(llrs, -(-p.G // BEAT_LLRS), rng)))
                 self.jobs.append(job)
                 continue
 
@@ -409,6 +453,8 @@ class CaseBuilder:
         if self.after and len(self.after) >= self.desc_size:
             raise ValueError("the jobs after the soft reset must fit the descriptor ring")
         for job in self.jobs:
+            if job.spec.get("missing_packet") and (self.soft_reset or job.spec.get("desc_read_err")):
+                raise ValueError(f"job {job.index}: a missing packet takes no soft reset or ring halt")
             if (job.spec.get("inject") or job.spec.get("desc_read_err")) and job.phase != "main":
                 raise ValueError(f"job {job.index}: errors are injected only before any soft reset")
             for kind in job.spec.get("inject") or {}:
@@ -461,6 +507,8 @@ class CaseBuilder:
             self._run_soft_reset(model)
         else:
             self._run_main(model)
+        if self.enc:
+            self.enc.run(self.host, self.log)
         self.harq = harq
         self.harq_bus_trace = model.harq_bus.trace
         self._resolve_budget()
@@ -537,6 +585,8 @@ class CaseBuilder:
             self.log.append(f"job {job.index}: {kind} on its burst {n}, burst {index} of the "
                             f"{bus.name} port ({what[0][4]} at {what[0][2]:#x}, {what[0][3]} beats)")
         self.outcomes[job.index] = outcome
+        if job.spec.get("loopback") is not None:
+            self._check_loopback(job, outcome)
         if not outcome.desc_err:
             self._expect_output(job.desc, outcome)
             if outcome.soft_export:
@@ -566,9 +616,27 @@ class CaseBuilder:
         self._log_job(job, outcome, label)
         return outcome
 
+    def _check_loopback(self, job, outcome):
+        """Error-free bits of the encoder decode to its payload in one iteration."""
+        payload = self.enc.jobs[int(job.spec["loopback"])].payload
+        if outcome.desc_err or outcome.out_bytes != payload.tobytes():
+            raise AssertionError(f"job {job.index}: the loopback does not decode to the encode payload")
+        if any(b.iters != 1 or not b.crc_ok for b in outcome.blocks):
+            raise AssertionError(f"job {job.index}: the loopback takes more than one iteration")
+        self.log.append(f"job {job.index}: loopback of encode job {job.spec['loopback']} decodes to its "
+                        "payload in one iteration")
+
     def _run_main(self, model):
         halted = False
         for job in self.main:
+            if job.spec.get("missing_packet"):
+                # Its packet is never sent, so the decode ring stalls on it
+                if job is not self.main[-1] or int(self.config["serial"]):
+                    raise ValueError(f"job {job.index}: a missing packet needs the last job and serial 0")
+                self.stalled = job
+                self.expect_completions = len(self.outcomes)
+                self.log.append(f"job {job.index} tag {job.desc.tag:#06x}: packet never sent, no completion")
+                continue
             if job.spec.get("desc_read_err") or halted:
                 if not halted:
                     self.injects.append(("desc_rresp_err", job.ring + 1, job.index, 1))
@@ -1084,6 +1152,8 @@ class CaseBuilder:
                 circulants = 80 + 8 * len(block.active_ext) if p.bg == 1 else 40 + 6 * len(block.active_ext)
                 total += block.iters * (circulants + 12 * rows) + 1000
                 total += 3 * (block.E // 64) + 4 * 66 * -(-p.zc // 64) + 8 * lat
+        if self.enc:
+            total += self.enc.cycles(lat)
         return int(self.config.get("max_cycles", 0)) or int(3 * slow * total)
 
     def write(self, outdir):
@@ -1106,7 +1176,7 @@ class CaseBuilder:
             f"stream_gap {int(cfg['stream_gap'])}",
             f"seed {self.seed}",
             f"early_term_any {int(any(j.desc.early_term for j in self.jobs))}",
-            f"irq_enable {int(cfg['irq_enable']):#x}",
+            f"irq_enable {int(cfg['irq_enable']) | (self.enc.irq_bits() if self.enc else 0):#x}",
         ]
         if cfg.get("host_write_backpressure"):
             lines.append(f"host_write_backpressure {int(cfg['host_write_backpressure'])}")
@@ -1147,6 +1217,9 @@ class CaseBuilder:
         for key in ("min_budget_stops", "max_budget_stops"):
             if cfg.get(key) is not None:
                 lines.append(f"{key} {int(cfg[key])}")
+        if self.enc:
+            lines += self.enc.config_lines()
+            lines += [f"loopback_job {k}" for k, spec in enumerate(self.specs) if spec.get("loopback") is not None]
         lines.append(f"max_cycles {self.max_cycles}")
         (out / "config.txt").write_text("\n".join(lines) + "\n")
         (out / "expect_jobs.txt").write_text("\n".join(self.job_lines) + "\n")
@@ -1170,14 +1243,22 @@ class CaseBuilder:
             ring = ByteMemory()
             for job in jobs:
                 ring.write(self.desc_base + DESC_BYTES * (job.ring % self.desc_size), self._descriptor_bytes(job))
+            if self.enc and name == "host_init.hex":
+                for addr, mask, data in self.enc.init.beats():
+                    ring.write(addr, data)
             if jobs or name == "host_init.hex":
                 _write_memory(out / name, ring, with_mask=False)
         _write_memory(out / "harq_init.hex", self.harq_init, with_mask=False)
 
         # Stream: with a soft reset, the packets sent before it and then those of the later jobs
         sent = (getattr(self, "sent_main", self.main) + self.after) if self.soft_reset else self.main
+        if self.stalled:
+            sent = [j for j in sent if j is not self.stalled]
         with open(out / "llr.hex", "w") as f:
             for job in sent:
+                # The testbench builds a loopback packet from the design's own output
+                if job.spec.get("loopback") is not None:
+                    continue
                 for packet in job.packets:
                     lanes = packet.llrs.astype(np.int8).view(np.uint8)
                     beats = len(lanes) // BEAT_LLRS
@@ -1203,6 +1284,9 @@ class CaseBuilder:
         done = list(self.outcomes.values())
         last = self.after if self.soft_reset else submitted
         fetched = len(last) if self.expect_completions is None else self.expect_completions
+        completed = fetched
+        if self.stalled:
+            fetched = len(submitted)
         sent_jobs = [j for j in sent if j.index not in self.unfetched]
         tag_drops = sum(j.wrong_tags for j in sent_jobs)
         after_tag_drops = sum(j.wrong_tags for j in self.after) if self.soft_reset else tag_drops
@@ -1226,7 +1310,7 @@ class CaseBuilder:
             (regs.ID, regs.ID_VALUE, 0xFFFFFFFF),
             (regs.VERSION, regs.VERSION_VALUE, 0xFFFFFFFF),
             (regs.DESC_CONS, fetched % self.desc_size, 0xFFFFFFFF),
-            (regs.CMPL_PROD, fetched % self.cmpl_size, 0xFFFFFFFF),
+            (regs.CMPL_PROD, completed % self.cmpl_size, 0xFFFFFFFF),
             (regs.ERR_TAG, tag_drops, 0xFFFFFFFF),
             (regs.ERR_DESC, sum(o.desc_err for o in done), 0xFFFFFFFF),
             (regs.ERR_LENGTH, sum(o.len_err for o in done), 0xFFFFFFFF),
@@ -1236,9 +1320,25 @@ class CaseBuilder:
             (regs.IRQ_STATUS, irq_value & irq_mask, irq_mask),
             (regs.PERF_SOFT_BLOCKS, 0 if soft_cut else soft_blocks, 0 if soft_cut else 0xFFFFFFFF),
         ]
+        if self.enc:
+            expect = self._merge_encode_regs(expect)
+            self.enc.write_files(out)
         (out / "expect_regs.txt").write_text(
             "".join(f"{addr:03x} {value:08x} {mask:08x}\n" for addr, value, mask in expect))
         (out / "model_log.txt").write_text("\n".join(self.log) + "\n")
+
+    def _merge_encode_regs(self, expect):
+        """Encode bits of STATUS and IRQ_STATUS with the decode ones, then the encode registers."""
+        merged = []
+        for addr, value, mask in expect:
+            if addr == regs.STATUS:
+                extra, extra_mask = self.enc.status()
+            elif addr == regs.IRQ_STATUS:
+                extra, extra_mask = self.enc.irq_status()
+            else:
+                extra, extra_mask = 0, 0
+            merged.append((addr, value | extra, mask | extra_mask))
+        return merged + self.enc.register_lines()
 
 
 def _write_memory(path, mem, with_mask):
