@@ -105,10 +105,11 @@ TOP_VLT := $(addprefix $(RESULTS)/vlt-allout-,$(VLT_CASES))
 .PHONY: test-vlt
 test-vlt: $(TOP_VLT)
 
-$(RESULTS)/vlt-allout-build: FORCE
+# The coverage run builds the same testbench, so both take the one build of this make
+$(RESULTS)/vlt-allout-build: $(COV_DIR)/obj-top-allout.status
 	@mkdir -p $(RESULTS)
-	@echo "vlt: all-out testbench"
-	@if $(MAKE) --no-print-directory $(COV_DIR)/obj-top-allout/Vcov; then echo pass > $@; else echo fail > $@; fi
+	@echo "vlt: all-out testbench $$(cat $<)"
+	@cp $< $@
 
 $(TOP_VLT): $(RESULTS)/vlt-allout-%: $(RESULTS)/vlt-allout-build FORCE
 	@mkdir -p $(BUILD)/top/vlt-allout-$*
@@ -125,7 +126,7 @@ $(TOP_VLT): $(RESULTS)/vlt-allout-%: $(RESULTS)/vlt-allout-build FORCE
 	tail -n 3 $$dir/sim.log 2>/dev/null; true
 
 test:
-	@$(MAKE) --no-print-directory -j$(JOBS) test-model test-unit test-top test-vlt
+	@$(MAKE) --no-print-directory $(SUBMAKE_JOBS) test-model test-unit test-top test-vlt
 	@$(MAKE) --no-print-directory summary
 
 # Count results; a failure listed as a known issue does not fail the run
@@ -148,27 +149,45 @@ clean:
 
 FORCE:
 
-# Checks run by continuous integration
-.PHONY: ci
-ci:
-	$(MAKE) --no-print-directory lint
-	$(MAKE) --no-print-directory elab
-	$(MAKE) --no-print-directory formal
-	$(MAKE) --no-print-directory mutants
-	$(MAKE) --no-print-directory coverage
-	$(MAKE) --no-print-directory test
+# Formal proofs, one job each; an undecided proof fails
+FORMAL_SBY := $(shell cat formal/jobs.txt 2>/dev/null)
+FORMAL_RESULTS := $(patsubst formal/%.sby,$(BUILD)/formal/%.result,$(FORMAL_SBY))
 
-# Formal proofs; an undecided proof fails
 .PHONY: formal
-formal:
+formal: $(FORMAL_RESULTS)
+	@[ -n "$(FORMAL_RESULTS)" ] || { echo "formal: no job in formal/jobs.txt"; exit 1; }
+	@fail=0; for result in $(FORMAL_RESULTS); do \
+	  [ "$$(cat $$result)" = pass ] || fail=$$((fail+1)); \
+	done; echo "formal: $$(( $(words $(FORMAL_RESULTS)) - fail )) passed, $$fail failed"; [ $$fail -eq 0 ]
+
+$(BUILD)/formal/%.result: FORCE
 	@mkdir -p $(BUILD)/formal
-	@fail=0; for job in $$(cat formal/jobs.txt); do \
-	  name=$$(basename $$job .sby); echo "formal: $$name"; \
-	  if sby -f --prefix $(BUILD)/formal/$$name $$job > $(BUILD)/formal/$$name.log 2>&1 \
-	     && grep -q "DONE (PASS" $(BUILD)/formal/$$name.log \
-	     && ! grep -qE "DONE \((FAIL|ERROR|UNKNOWN|TIMEOUT)" $(BUILD)/formal/$$name.log; then echo "formal: $$name PASS"; \
-	  else echo "formal: $$name FAIL"; tail -n 5 $(BUILD)/formal/$$name.log; fail=$$((fail+1)); fi; \
-	done; [ $$fail -eq 0 ]
+	@echo "formal: $*"
+	@rm -f $@
+	@if sby -f --prefix $(BUILD)/formal/$* formal/$*.sby > $(BUILD)/formal/$*.log 2>&1 \
+	     && grep -q "DONE (PASS" $(BUILD)/formal/$*.log \
+	     && ! grep -qE "DONE \((FAIL|ERROR|UNKNOWN|TIMEOUT)" $(BUILD)/formal/$*.log; then \
+	    echo "formal: $* PASS"; echo pass > $@; \
+	  else echo "formal: $* FAIL"; tail -n 5 $(BUILD)/formal/$*.log; echo fail > $@; fi
+
+# Checks run by continuous integration. Every part runs in one make, whose job server
+# shares the cores among the jobs of all parts, and runs to its end. The jobs that take
+# longest are listed first, so that the short ones fill the cores at the end.
+CI_FIRST = $(COV_DIR)/obj-top.status $(COV_DIR)/obj-top-allout.status \
+  $(filter %/ym_harq_bursts.result,$(FORMAL_RESULTS)) test-model $(filter $(CI_SLOW_RUNS),$(TOP_DEFAULT) $(TOP_ALLOUT))
+CI_PARTS = $(CI_FIRST) mutants formal coverage test-top test-unit test-vlt lint elab
+
+# Top-level runs that take longest
+CI_SLOW_RUNS := $(addprefix $(RESULTS)/,top-budget_overload_one_block top-throughput_iter12 \
+  top-cores_mixed_traffic top-allout-throughput_iter12)
+
+.PHONY: ci ci-parts
+ci:
+	@echo "ci: lint, elab, formal, mutants, coverage and test on $(JOBS) job slots"
+	@$(MAKE) --no-print-directory -j$(JOBS) -k ci-parts; status=$$?; \
+	  $(MAKE) --no-print-directory summary || status=1; exit $$status
+
+ci-parts: $(CI_PARTS)
 
 # Protocol models of the HARQ buffer, run outside continuous integration
 .PHONY: model
@@ -182,10 +201,25 @@ model:
 	  tail -n 3 $(BUILD)/model/$$m.log; grep -q "No error found" $(BUILD)/model/$$m.log || exit 1; \
 	done
 
-# Planted one-line faults, each run against its own test
-.PHONY: mutants
+# Planted one-line faults, each a job of its own against its own test. The outcomes of an
+# earlier run are cleared first, so that the report reads this run's alone.
+MUTANT_DIR := $(BUILD)/mutants
+MUTANT_IDS := $(shell awk -F'\t' 'NR > 1 && NF {print $$1}' dv/mutants/mutants.tsv 2>/dev/null)
+MUTANT_OUTCOMES := $(patsubst %,$(MUTANT_DIR)/%.outcome,$(MUTANT_IDS))
+
+.PHONY: mutants mutants-run mutants-clear
 mutants:
-	$(PYTHON) dv/mutants/run.py --jobs $(JOBS)
+	@$(MAKE) --no-print-directory -k $(SUBMAKE_JOBS) mutants-run; status=$$?; \
+	  $(PYTHON) dv/mutants/run.py --build $(MUTANT_DIR) --report || status=1; exit $$status
+
+mutants-run: $(MUTANT_OUTCOMES)
+
+mutants-clear:
+	@mkdir -p $(MUTANT_DIR)
+	@rm -f $(MUTANT_DIR)/*.outcome
+
+$(MUTANT_OUTCOMES): $(MUTANT_DIR)/%.outcome: mutants-clear
+	@$(PYTHON) dv/mutants/run.py --build $(MUTANT_DIR) --one $*
 
 # Source formatting of the RTL, testbenches and proofs; fails on any file the formatter would change
 VERIBLE_FLAGS := rtl/verible.flags

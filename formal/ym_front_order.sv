@@ -55,6 +55,21 @@ module ym_front_order
   input  logic [DEC_CORES-1:0] i_perf_iter,
   input  logic i_axi_idle,
 
+  // Status and events of the encode direction
+  input  logic i_enc_srst_active,
+  input  logic i_enc_srst_clear,
+  input  logic i_enc_busy,
+  input  logic i_enc_halted,
+  input  logic [15:0] i_enc_desc_cons,
+  input  logic [15:0] i_enc_cmpl_prod,
+  input  logic i_enc_cmpl_event,
+  input  logic i_enc_cmpl_write_err,
+  input  logic i_enc_halt_event,
+  input  logic i_enc_desc_err_event,
+  input  logic i_enc_read_err_event,
+  input  logic i_enc_out_err_event,
+  input  logic i_enc_perf_block,
+
   // Tag that marks the watched descriptor, and the choice of which one it is
   input  logic [TAG_W-1:0] i_watch_tag,
   input  logic i_watch_pick
@@ -113,6 +128,14 @@ module ym_front_order
   logic srst_quiesce;
   logic srst_clear;
   logic irq;
+  logic enc_enable;
+  logic [AXI_ADDR_W-1:0] enc_desc_base;
+  logic [16:0] enc_desc_size;
+  logic [15:0] enc_desc_prod;
+  logic [AXI_ADDR_W-1:0] enc_cmpl_base;
+  logic [16:0] enc_cmpl_size;
+  logic [15:0] enc_cmpl_cons;
+  logic enc_srst_request;
 
   ym_front #(
     .Z_MAX(Z_MAX),
@@ -204,6 +227,27 @@ module ym_front_order
     .o_srst_quiesce(srst_quiesce),
     .o_srst_clear(srst_clear),
     .i_axi_idle(i_axi_idle),
+    .o_enc_enable(enc_enable),
+    .o_enc_desc_base(enc_desc_base),
+    .o_enc_desc_size(enc_desc_size),
+    .o_enc_desc_prod(enc_desc_prod),
+    .o_enc_cmpl_base(enc_cmpl_base),
+    .o_enc_cmpl_size(enc_cmpl_size),
+    .o_enc_cmpl_cons(enc_cmpl_cons),
+    .o_enc_srst_request(enc_srst_request),
+    .i_enc_srst_active(i_enc_srst_active),
+    .i_enc_srst_clear(i_enc_srst_clear),
+    .i_enc_busy(i_enc_busy),
+    .i_enc_halted(i_enc_halted),
+    .i_enc_desc_cons(i_enc_desc_cons),
+    .i_enc_cmpl_prod(i_enc_cmpl_prod),
+    .i_enc_cmpl_event(i_enc_cmpl_event),
+    .i_enc_cmpl_write_err(i_enc_cmpl_write_err),
+    .i_enc_halt_event(i_enc_halt_event),
+    .i_enc_desc_err_event(i_enc_desc_err_event),
+    .i_enc_read_err_event(i_enc_read_err_event),
+    .i_enc_out_err_event(i_enc_out_err_event),
+    .i_enc_perf_block(i_enc_perf_block),
     .o_irq(irq)
   );
 

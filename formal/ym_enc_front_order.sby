@@ -1,0 +1,39 @@
+# Every accepted encode descriptor completes exactly once and in order, on ym_enc_front at
+# Z_MAX 16. Run from the repository root. The prove task is an unbounded proof by
+# k-induction, and the cover task shows that the watched completion is reachable behind
+# another one.
+
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 3
+cover: mode cover
+cover: depth 30
+
+[engines]
+prove: smtbmc bitwuzla
+cover: smtbmc yices
+
+[script]
+read_slang --top ym_enc_front_order -G Z_MAX=16 ym_pkg.sv ym_fifo.sv ym_divider.sv ym_derive.sv ym_desc_fetch.sv ym_cb_gen.sv ym_srst.sv ym_enc_cmpl.sv ym_enc_front.sv ym_enc_front_order.sv
+prep -top ym_enc_front_order
+flatten
+# Abstract the derivation arithmetic: quotients and products become free values
+cutpoint t:$mul
+cutpoint w:u_dut.u_derive.div_quotient w:u_dut.u_derive.div_remainder
+opt_clean
+
+[files]
+rtl/ym_pkg.sv
+rtl/lib/ym_fifo.sv
+rtl/front/ym_divider.sv
+rtl/front/ym_derive.sv
+rtl/front/ym_desc_fetch.sv
+rtl/front/ym_cb_gen.sv
+rtl/front/ym_srst.sv
+rtl/enc/ym_enc_cmpl.sv
+rtl/enc/ym_enc_front.sv
+formal/ym_enc_front_order.sv
