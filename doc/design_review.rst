@@ -9,7 +9,8 @@ second review of the plan against the requirements, done the same way, and
 rows DR-15 to DR-17 from the review of the second decoder core, rows
 DR-18 to DR-22 from the review of the iteration budget, and rows DR-23 and
 DR-24 from faults that the budget's tests and bound search showed while it
-was built. Each
+was built. Rows DR-25 to DR-29 belong to the soft-output export, and rows
+DR-30 to DR-33 to the review of the downlink encoder. Each
 test name is a result of ``make test`` unless another target is named.
 
 .. list-table::
@@ -160,9 +161,12 @@ test name is a result of ``make test`` unless another target is named.
        are fetched.
      - High
      - The soft reset clears the producer and fetch indices of both rings,
-       and the register slave holds off every write until the soft reset has
-       ended.
-     - register test of ``unit-ym_front`` (writes held off during a soft reset, indices cleared)
+       and a write to a ring index of the direction in soft reset is ignored
+       from the cycle after the starting write through the clear. Since the
+       per-direction soft reset (DR-31) the slave takes every other write at
+       once, because holding writes off would also hold off the other
+       direction's driver.
+     - register test of ``unit-ym_front`` (index writes ignored during a soft reset, including a sweep across the clear cycle, indices cleared)
      - yes, passes
    * - DR-15
      - A kernel-final block is dispatched to core 0 while its extension
@@ -361,4 +365,51 @@ test name is a result of ``make test`` unless another target is named.
      - The burst assertions of ym_host_wr_arb in every top-level case,
        ``unit-ym_front``
      - yes, passes
-
+   * - DR-30
+     - Encode job with tbs 8448 on BG1. B = 8472, C = 2 and B' = 8520 divides
+       by C, so every decode check passes, but each block carries 4236
+       payload bits and block 1 starts at bit 4 of byte 529. A byte-aligned
+       splitter gives both blocks wrong information bits and CRC24B, with no
+       error.
+     - Medium
+     - An encode descriptor is illegal unless B = A + L is a multiple of
+       8 C (for C > 1 this is K' mod 8 = 0) and ``tb_addr`` is 64-byte
+       aligned. Every size of TS 38.214 clause 5.1.3.2 passes.
+     - ``top-enc_illegal`` (both checks), legal sizes from the TS 38.214
+       formula with C from 1 to many in ``pytest
+       dv/model/tests/test_encoder.py`` and ``top-enc_fillers_many_blocks``
+     - PENDING
+   * - DR-31
+     - A decode packet is lost, and software soft-resets to clear the head
+       descriptor while four encode jobs are in flight. With one soft reset
+       for both directions all four get no completion and an output run is
+       left half written. The reverse case leaves a decode job's HARQ header
+       in UPDATING, so its next transmission flushes the stored soft data.
+     - Medium
+     - One soft reset per direction. Each stops only its own fetch (and, for
+       decoding, the stream intake), waits only for its own IDs and resets
+       only its own data path and rings. The host arbiters, the register
+       slave and the interrupt logic are reset by neither, and the slave no
+       longer holds writes off during a quiesce.
+     - ``top-enc_srst_read``, ``top-enc_srst_encode``,
+       ``top-enc_srst_write`` and ``top-dec_srst_with_enc``, each in both
+       builds
+     - PENDING
+   * - DR-32
+     - E = 25,344 with Qm 8 gives rows of 3,168 positions, 24.75 segments,
+       so the rate matcher needs 25 segment cycles per row and 200 per
+       block, not E / 128 = 198.
+     - Low
+     - Segment cycles are counted row by row in every budget. The 352-cycle
+       budget still holds.
+     - ``top-enc_throughput_all_ext`` measures cycles per block
+     - PENDING
+   * - DR-33
+     - The decode driver reads ``CONTROL``, the encode driver sets its
+       enable, and the decode driver writes its old value back, so the
+       encode ring stops with jobs posted.
+     - Low
+     - The encode enable and soft reset bits sit in ``ENC_CONTROL`` of
+       their own.
+     - ``top-enc_control_cross``
+     - PENDING

@@ -11,10 +11,19 @@ CRC. It then writes the decoded transport block and a 256-byte completion
 entry to host memory, advances the completion producer index and raises
 its interrupt.
 
+In the downlink direction the block encodes transport blocks. You place
+64-byte encode descriptors in a ring of their own. For each, the block reads
+the transport block from host memory, attaches its CRC, segments it,
+LDPC-encodes every code block, rate-matches and interleaves it, and writes
+the G output bits and a 64-byte completion entry to host memory. The two
+directions have separate rings, registers, interrupt causes and soft
+resets, and share only the register slave, the host master and the
+interrupt line, so neither waits for the other.
+
 The subsystem runs on one clock (``i_clk``, 333 MHz) with one synchronous
 active-low reset (``i_rst_n``). The algorithms follow 3GPP TS 38.212. Where
 this document states a rule that TS 38.212 also states, this document
-decides. Constant names (``REG_*``, ``IRQ_*``, ``CST_*``, ``HARQ_*``) are
+decides. Constant names (``REG_*``, ``IRQ_*``, ``CST_*``, ``ECST_*``, ``HARQ_*``) are
 those of the package ``ym_pkg``, and the register header for software is
 ``sw/ym_regs.h``.
 
@@ -38,6 +47,14 @@ output of its transport block are in host memory. Read the entry, then
 advance ``CMPL_CONS`` to free its slot. Completions are written in
 descriptor order, and every accepted descriptor gets exactly one completion
 unless a reset intervenes.
+
+To start the encode direction, program the encode descriptor ring
+(``ENC_DESC_BASE_LO``, ``ENC_DESC_BASE_HI``, ``ENC_DESC_SIZE``) and the
+encode completion ring (``ENC_CMPL_BASE_LO``, ``ENC_CMPL_BASE_HI``,
+``ENC_CMPL_SIZE``), set the encode interrupt causes you want in
+``IRQ_ENABLE``, and set ``ENC_CONTROL.ENABLE``. Post encode descriptors
+with ``ENC_DESC_PROD`` and free completion entries with ``ENC_CMPL_CONS``,
+as for decoding (see Downlink encoding).
 
 Build parameters
 ----------------
@@ -106,15 +123,15 @@ Port                       Dir    Width  Description
 Host master (AXI4, 512-bit)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-This port reads descriptors and writes decoded output and completion
-entries.
+This port reads descriptors and transport-block payloads, and writes
+decoded output, soft output, encoded output and completion entries.
 
 =============================  =====  =====  ====================================
 Port                           Dir    Width  Description
 =============================  =====  =====  ====================================
 ``o_m_axi_host_awvalid``       out    1      Write address valid.
 ``i_m_axi_host_awready``       in     1      Write address ready.
-``o_m_axi_host_awid``          out    4      1 for output, 2 for completions.
+``o_m_axi_host_awid``          out    4      Write ID of the source (see Bus rules).
 ``o_m_axi_host_awaddr``        out    64     Byte address, 64-byte aligned.
 ``o_m_axi_host_awlen``         out    8      Beats minus one, at most 15.
 ``o_m_axi_host_awsize``        out    3      Always 6 (64 bytes).
@@ -132,9 +149,10 @@ Port                           Dir    Width  Description
 ``i_m_axi_host_bresp``         in     2      OKAY, or an error (any other value).
 ``o_m_axi_host_arvalid``       out    1      Read address valid.
 ``i_m_axi_host_arready``       in     1      Read address ready.
-``o_m_axi_host_arid``          out    4      Always 0 (descriptors).
+``o_m_axi_host_arid``          out    4      Read ID of the source (see Bus rules).
 ``o_m_axi_host_araddr``        out    64     Byte address, 64-byte aligned.
-``o_m_axi_host_arlen``         out    8      Always 0, one descriptor per read.
+``o_m_axi_host_arlen``         out    8      0 for a descriptor read, 0 to 15 for a
+                                             payload read.
 ``o_m_axi_host_arsize``        out    3      Always 6.
 ``o_m_axi_host_arburst``       out    2      Always INCR.
 ``o_m_axi_host_arcache``       out    4      Always 4'b0011.
@@ -187,12 +205,42 @@ the pipeline is stalled or quiesced.
 
 The HARQ master keeps at most 8 read bursts and 8 write bursts outstanding,
 and issues a read only when its read data buffer has room for the whole
-burst. On the host master at most 8 output write bursts and 8 soft-output write
-bursts are outstanding. Output writes (ID 1), completion writes (ID 2) and
-soft-output writes (ID 3) are arbitrated a whole burst at a time, round
-robin, and responses are matched by ID. The memory may return
-responses of different IDs in any order. Responses of one ID return in
-request order, as AXI4 requires.
+burst.
+
+The host master carries the traffic of both directions. Each source has
+an ID of its own:
+
+====  =====  ===================================  ===============  ===============
+ID    Chan   Source                               Beats per burst  Outstanding
+====  =====  ===================================  ===============  ===============
+0     read   Decode descriptors                   1                at most 4
+4     read   Encode descriptors                   1                at most 4
+5     read   Transport-block payload (encoding)   1 to 16          at most 4
+1     write  Decoded output                       1 to 16          at most 8
+2     write  Decode completions                   4                at most 4
+3     write  Soft output                          1 to 16          at most 8
+6     write  Encoded output                       1 to 16          at most 8
+7     write  Encode completions                   1                at most 4
+====  =====  ===================================  ===============  ===============
+
+Reads and writes are each arbitrated a whole burst at a time, round robin
+among the sources with a request. A read address that the memory has not
+yet accepted stays on the bus unchanged until it is accepted. When a single
+source requests, the arbitration adds no cycle, so a decode-only workload
+sees the read timing of a block without the encoder. Write responses are
+matched by BID and read data by RID. The memory may return responses and
+read data of different IDs in any order, and may interleave the read beats
+of different IDs. Responses and read data of one ID return in request
+order, as AXI4 requires. A source issues a read only when it has room for
+every beat of it, so read data never waits for a stalled source. Read data
+with an ID that the block did not issue is accepted and dropped.
+
+The order between the two directions is free. When encode and decode
+requests meet on the host master either may go first, and no job's result
+depends on it. Within each direction the order is fixed as that
+direction's sections state, for example descriptor reads in ring order and
+completions in descriptor order, each after the responses of its job's
+writes.
 
 Registers
 ---------
@@ -207,11 +255,12 @@ Every response is OKAY.
 Offset     Name                     Access  Reset         Description
 =========  =======================  ======  ============  =============================
 0x000      ``ID``                   RO      0x594D4C44    Block identifier ("YMLD").
-0x004      ``VERSION``              RO      0x00010003    Major 1 in bits 31:16, minor
-                                                          3 in bits 15:0.
+0x004      ``VERSION``              RO      0x00010004    Major 1 in bits 31:16, minor
+                                                          4 in bits 15:0.
 0x008      ``BUILD``                RO      build         Build parameters.
-0x010      ``CONTROL``              RW      0             Enable and soft reset.
-0x014      ``STATUS``               RO      0             Activity and sticky errors.
+0x010      ``CONTROL``              RW      0             Decode enable and soft reset.
+0x014      ``STATUS``               RO      0             Activity and sticky errors of
+                                                          both directions.
 0x020      ``DESC_BASE_LO``         RW      0             Descriptor ring base, bits
                                                           31:6 (bits 5:0 read 0).
 0x024      ``DESC_BASE_HI``         RW      0             Descriptor ring base, bits
@@ -253,14 +302,46 @@ Offset     Name                     Access  Reset         Description
                                                           with one core.
 0x0C8      ``PERF_SOFT_BLOCKS``     WC      0             Code blocks whose soft
                                                           output was read out.
+0x100      ``ENC_CONTROL``          RW      0             Encode enable and soft reset.
+0x120      ``ENC_DESC_BASE_LO``     RW      0             Encode descriptor ring base,
+                                                          bits 31:6 (bits 5:0 read 0).
+0x124      ``ENC_DESC_BASE_HI``     RW      0             Encode descriptor ring base,
+                                                          bits 63:32.
+0x128      ``ENC_DESC_SIZE``        RW      1             Encode descriptor ring
+                                                          entries.
+0x12C      ``ENC_DESC_PROD``        RW      0             Encode descriptor producer
+                                                          index.
+0x130      ``ENC_DESC_CONS``        RO      0             Encode descriptor fetch index.
+0x140      ``ENC_CMPL_BASE_LO``     RW      0             Encode completion ring base,
+                                                          bits 31:6 (bits 5:0 read 0).
+0x144      ``ENC_CMPL_BASE_HI``     RW      0             Encode completion ring base,
+                                                          bits 63:32.
+0x148      ``ENC_CMPL_SIZE``        RW      1             Encode completion ring
+                                                          entries.
+0x14C      ``ENC_CMPL_PROD``        RO      0             Encode completion producer
+                                                          index.
+0x150      ``ENC_CMPL_CONS``        RW      0             Encode completion consumer
+                                                          index.
+0x174      ``ENC_ERR_DESC``         WC      0             Encode completions with
+                                                          desc_err.
+0x178      ``ENC_ERR_READ``         WC      0             Encode completions with
+                                                          read_err.
+0x180      ``ENC_ERR_WRITE``        WC      0             Host write errors of the
+                                                          encode direction.
+0x190      ``ENC_PERF_BLOCKS``      WC      0             Code blocks encoded.
 =========  =======================  ======  ============  =============================
+
+Registers without the ``ENC_`` prefix that belong to one direction (the
+rings, ``CONTROL`` and the counters ``ERR_*`` and ``PERF_*``) are those of
+the decode direction. ``IRQ_STATUS``, ``IRQ_ENABLE``, ``TIME`` and
+``BUDGET_RESERVE`` are shared.
 
 RO registers ignore writes. A write with some strobes low changes only the
 bytes whose strobe is set. The register takes the written bytes merged with
-its old bytes, and the range checks of ``DESC_SIZE``, ``CMPL_SIZE``,
-``DESC_PROD`` and ``CMPL_CONS`` apply to that merged value. A W1C or W1S
-bit therefore acts only when the strobe of its byte is set. W1C bits are
-cleared by writing 1 and keep their value for a written 0. A WC register
+its old bytes, and the range checks of the ring sizes and of the
+producer and consumer indices you write apply to that merged value. A W1C
+or W1S bit therefore acts only when the strobe of its byte is set. W1C bits
+are cleared by writing 1 and keep their value for a written 0. A WC register
 is cleared to 0 by any write, whatever the data and the strobes. Every
 counter is 32 bits wide and wraps from 0xFFFFFFFF to 0. Unlisted bits read
 0 and ignore writes.
@@ -268,86 +349,137 @@ counter is 32 bits wide and wraps from 0xFFFFFFFF to 0. Unlisted bits read
 Register fields
 ~~~~~~~~~~~~~~~
 
-==================  =======  ==================  ======  ===========================
-Register            Bits     Field               Access  Description
-==================  =======  ==================  ======  ===========================
-``BUILD``           9:0      ``Z_MAX``           RO      Value of ``Z_MAX``.
-``BUILD``           16       ``DUAL_ISSUE``      RO      Value of ``DUAL_ISSUE``.
-``BUILD``           17       ``HARQ_COMPAND``    RO      Value of ``HARQ_COMPAND``.
-``BUILD``           21:20    ``DEC_CORES``       RO      Value of ``DEC_CORES``.
-``CONTROL``         0        ``ENABLE``          RW      Descriptor fetch is allowed.
-``CONTROL``         1        ``SOFT_RESET``      W1S     Writing 1 starts a soft
-                                                         reset. Reads 1 until it
-                                                         has ended, then clears
-                                                         itself.
-``STATUS``          0        ``BUSY``            RO      Descriptors wait in the
-                                                         ring while ``ENABLE`` is
-                                                         set and the ring is not
-                                                         halted, a descriptor read
-                                                         is outstanding, a fetched
-                                                         descriptor has no posted
-                                                         completion yet, or a burst
-                                                         is outstanding on either
-                                                         master.
-``STATUS``          1        ``SRST``            RO      A soft reset is in progress
-                                                         (same as
-                                                         ``CONTROL.SOFT_RESET``).
-``STATUS``          2        ``RING_HALTED``     RO      Descriptor fetch stopped on
-                                                         a read error. Cleared by a
-                                                         soft reset.
-``STATUS``          3        ``CMPL_WRITE_ERR``  RO      A completion write had an
-                                                         error response. Sticky,
-                                                         cleared by a soft or hard
-                                                         reset.
-``DESC_SIZE``       16:0     ``SIZE``            RW      Entries, 1 to 65536. A
-                                                         write of 0 or of a value
-                                                         above 65536 is ignored.
-``CMPL_SIZE``       16:0     ``SIZE``            RW      As ``DESC_SIZE``.
-``DESC_PROD``       15:0     ``INDEX``           RW      Next entry software will
-                                                         fill.
-``DESC_CONS``       15:0     ``INDEX``           RO      Next entry to fetch.
-``CMPL_PROD``       15:0     ``INDEX``           RO      Next entry to be written.
-``CMPL_CONS``       15:0     ``INDEX``           RW      Next entry software will
-                                                         read.
-``IRQ_STATUS``      0        ``CMPL``            W1C     ``CMPL_PROD`` advanced.
-``IRQ_STATUS``      1        ``TAG_DROP``        W1C     A packet was dropped for a
-                                                         wrong tag.
-``IRQ_STATUS``      2        ``RING_HALT``       W1C     Descriptor fetch halted on
-                                                         a read error.
-``IRQ_STATUS``      3        ``CMPL_WRITE_ERR``  W1C     A completion write had an
-                                                         error response.
-``IRQ_STATUS``      4        ``DEADLINE``        W1C     ``CMPL_PROD`` advanced past
-                                                         a completion with
-                                                         deadline_miss.
-``IRQ_ENABLE``      4:0      ``ENABLE``          RW      One enable per cause, same
-                                                         bit positions.
-``TIME``            31:0     ``TIME``            RW      Increments by one in every
-                                                         cycle and wraps from
-                                                         0xFFFFFFFF to 0. A write
-                                                         loads the merged value,
-                                                         which the next cycle
-                                                         reads; the count goes on
-                                                         from it. Reset only by
-                                                         ``i_rst_n``.
-``BUDGET_RESERVE``  15:0     ``CYCLES``          RW      See Iteration budget.
-``ITER_CYCLES0``    15:0     ``CYCLES``          RO      Cycles from the first issue
-                                                         of the core's most recent
-                                                         full iteration that was
-                                                         followed by another
-                                                         iteration of the same block
-                                                         to the first issue of that
-                                                         next iteration, saturating
-                                                         at 0xFFFF. Status only,
-                                                         never used by the budget.
-                                                         Kept by a soft reset.
-==================  =======  ==================  ======  ===========================
+==================  =======  ======================  ======  ===========================
+Register            Bits     Field                   Access  Description
+==================  =======  ======================  ======  ===========================
+``BUILD``           9:0      ``Z_MAX``               RO      Value of ``Z_MAX``.
+``BUILD``           16       ``DUAL_ISSUE``          RO      Value of ``DUAL_ISSUE``.
+``BUILD``           17       ``HARQ_COMPAND``        RO      Value of ``HARQ_COMPAND``.
+``BUILD``           21:20    ``DEC_CORES``           RO      Value of ``DEC_CORES``.
+``CONTROL``         0        ``ENABLE``              RW      Decode descriptor fetch is
+                                                             allowed.
+``CONTROL``         1        ``SOFT_RESET``          W1S     Writing 1 starts a soft
+                                                             reset of the decode
+                                                             direction. Reads 1 until it
+                                                             has ended, then clears
+                                                             itself.
+``STATUS``          0        ``BUSY``                RO      Decode descriptors wait in
+                                                             the ring while
+                                                             ``CONTROL.ENABLE`` is set
+                                                             and the ring is not halted,
+                                                             a decode descriptor read is
+                                                             outstanding, a fetched
+                                                             decode descriptor has no
+                                                             posted completion yet, or a
+                                                             burst of the decode
+                                                             direction is outstanding on
+                                                             either master.
+``STATUS``          1        ``SRST``                RO      A decode soft reset is in
+                                                             progress (same as
+                                                             ``CONTROL.SOFT_RESET``).
+``STATUS``          2        ``RING_HALTED``         RO      Decode descriptor fetch
+                                                             stopped on a read error.
+                                                             Cleared by a decode soft
+                                                             reset.
+``STATUS``          3        ``CMPL_WRITE_ERR``      RO      A decode completion write
+                                                             had an error response.
+                                                             Sticky, cleared by a decode
+                                                             soft reset or a hard reset.
+``STATUS``          4        ``ENC_BUSY``            RO      Encode descriptors wait in
+                                                             the ring while
+                                                             ``ENC_CONTROL.ENABLE`` is
+                                                             set and the ring is not
+                                                             halted, an encode read or
+                                                             write burst is outstanding,
+                                                             or a fetched encode
+                                                             descriptor has no posted
+                                                             completion yet.
+``STATUS``          5        ``ENC_SRST``            RO      An encode soft reset is in
+                                                             progress (same as
+                                                             ``ENC_CONTROL.SOFT_RESET``).
+``STATUS``          6        ``ENC_RING_HALTED``     RO      Encode descriptor fetch
+                                                             stopped on a read error.
+                                                             Cleared by an encode soft
+                                                             reset.
+``STATUS``          7        ``ENC_CMPL_WRITE_ERR``  RO      An encode completion write
+                                                             had an error response.
+                                                             Sticky, cleared by an
+                                                             encode soft reset or a hard
+                                                             reset.
+``ENC_CONTROL``     0        ``ENABLE``              RW      Encode descriptor fetch is
+                                                             allowed.
+``ENC_CONTROL``     1        ``SOFT_RESET``          W1S     Writing 1 starts a soft
+                                                             reset of the encode
+                                                             direction. Reads 1 until it
+                                                             has ended, then clears
+                                                             itself.
+``DESC_SIZE``       16:0     ``SIZE``                RW      Entries, 1 to 65536. A
+                                                             write of 0 or of a value
+                                                             above 65536 is ignored.
+``CMPL_SIZE``       16:0     ``SIZE``                RW      As ``DESC_SIZE``.
+``DESC_PROD``       15:0     ``INDEX``               RW      Next entry software will
+                                                             fill.
+``DESC_CONS``       15:0     ``INDEX``               RO      Next entry to fetch.
+``CMPL_PROD``       15:0     ``INDEX``               RO      Next entry to be written.
+``CMPL_CONS``       15:0     ``INDEX``               RW      Next entry software will
+                                                             read.
+``ENC_DESC_SIZE``   16:0     ``SIZE``                RW      As ``DESC_SIZE``.
+``ENC_CMPL_SIZE``   16:0     ``SIZE``                RW      As ``DESC_SIZE``.
+``ENC_DESC_PROD``   15:0     ``INDEX``               RW      Next encode entry software
+                                                             will fill.
+``ENC_DESC_CONS``   15:0     ``INDEX``               RO      Next encode entry to fetch.
+``ENC_CMPL_PROD``   15:0     ``INDEX``               RO      Next encode completion
+                                                             entry to be written.
+``ENC_CMPL_CONS``   15:0     ``INDEX``               RW      Next encode completion
+                                                             entry software will read.
+``IRQ_STATUS``      0        ``CMPL``                W1C     ``CMPL_PROD`` advanced.
+``IRQ_STATUS``      1        ``TAG_DROP``            W1C     A packet was dropped for a
+                                                             wrong tag.
+``IRQ_STATUS``      2        ``RING_HALT``           W1C     Descriptor fetch halted on
+                                                             a read error.
+``IRQ_STATUS``      3        ``CMPL_WRITE_ERR``      W1C     A completion write had an
+                                                             error response.
+``IRQ_STATUS``      4        ``DEADLINE``            W1C     ``CMPL_PROD`` advanced past
+                                                             a completion with
+                                                             deadline_miss.
+``IRQ_STATUS``      5        ``ENC_CMPL``            W1C     ``ENC_CMPL_PROD`` advanced.
+``IRQ_STATUS``      6        ``ENC_RING_HALT``       W1C     Encode descriptor fetch
+                                                             halted on a read error.
+``IRQ_STATUS``      7        ``ENC_CMPL_WRITE_ERR``  W1C     An encode completion write
+                                                             had an error response.
+``IRQ_ENABLE``      7:0      ``ENABLE``              RW      One enable per cause, same
+                                                             bit positions.
+``TIME``            31:0     ``TIME``                RW      Increments by one in every
+                                                             cycle and wraps from
+                                                             0xFFFFFFFF to 0. A write
+                                                             loads the merged value,
+                                                             which the next cycle
+                                                             reads; the count goes on
+                                                             from it. Reset only by
+                                                             ``i_rst_n``.
+``BUDGET_RESERVE``  15:0     ``CYCLES``              RW      See Iteration budget.
+``ITER_CYCLES0``    15:0     ``CYCLES``              RO      Cycles from the first issue
+                                                             of the core's most recent
+                                                             full iteration that was
+                                                             followed by another
+                                                             iteration of the same block
+                                                             to the first issue of that
+                                                             next iteration, saturating
+                                                             at 0xFFFF. Status only,
+                                                             never used by the budget.
+                                                             Kept by a soft reset.
+==================  =======  ======================  ======  ===========================
 
-A write of ``DESC_PROD`` or ``CMPL_CONS`` with a value not below the ring's
-size is ignored. Program a ring's base and size before you set
-``CONTROL.ENABLE`` or after a soft reset, while ``STATUS.BUSY`` is 0. A
-change at any other time is not supported. The descriptor ring base must be
-64-byte aligned and the completion ring base 256-byte aligned, which the
-read-only low bits enforce.
+A write of a producer or consumer index (``DESC_PROD``, ``CMPL_CONS``,
+``ENC_DESC_PROD``, ``ENC_CMPL_CONS``) with a value not below its ring's
+size is ignored, and so is one made while its direction's soft reset is in
+progress (see Soft reset). Program a ring's base and size before you set
+the enable of its direction or after that direction's soft reset, while
+the direction's busy bit (``STATUS.BUSY`` or ``STATUS.ENC_BUSY``) is 0. A
+change at any other time is not supported. The decode descriptor ring base
+and both encode ring bases must be 64-byte aligned and the decode
+completion ring base 256-byte aligned, which the read-only low bits
+enforce.
 
 ``o_irq`` is the OR of the bits of ``IRQ_STATUS AND IRQ_ENABLE``, taken
 from the register outputs, so it rises in the cycle after the event that
@@ -380,10 +512,16 @@ Counter                 Increments by one
 ``ERR_DEADLINE``        when ``CMPL_PROD`` advances past a completion with deadline_miss
 ``PERF_SOFT_BLOCKS``    when the export unit has read the last soft value of a code block
                         out of its buffer
+``ENC_ERR_DESC``        when ``ENC_CMPL_PROD`` advances past a completion with desc_err
+``ENC_ERR_READ``        when ``ENC_CMPL_PROD`` advances past a completion with read_err
+``ENC_ERR_WRITE``       when ``ENC_CMPL_PROD`` advances past a completion with out_err or past
+                        one whose own write had an error response, by two when both hold
+``ENC_PERF_BLOCKS``     when the rate matcher has read the last segment of a code block
 ======================  =====================================================================
 
-``ERR_WRITE`` counts a transport block once however many of its output
-bursts failed, and counts the completion write separately. A descriptor
+``ERR_WRITE`` and ``ENC_ERR_WRITE`` count a transport block once however
+many of its output bursts failed, and count the completion write
+separately. A descriptor
 read error (a ring halt) counts in no counter. Concurrent requests gives
 the outcome of a counter write in the cycle of an event.
 
@@ -391,7 +529,7 @@ Rings
 -----
 
 Descriptor ``i`` is at ``DESC_BASE + 64 i``. While ``CONTROL.ENABLE`` is 1,
-no soft reset is in progress, the ring is not halted and ``DESC_CONS``
+no decode soft reset is in progress, the ring is not halted and ``DESC_CONS``
 differs from ``DESC_PROD``, the block reads entry ``DESC_CONS`` with a
 single-beat read. Several reads may be outstanding, and they are issued in
 ring order. ``DESC_CONS`` advances, wrapping from size - 1 to 0, when the
@@ -412,6 +550,20 @@ its packet is still arriving, and after a long packet whose tail is
 dropped.
 ``CMPL_PROD`` advances after the completion write's own response, and
 ``IRQ_STATUS.CMPL`` is set in the same cycle.
+
+The encode rings work in the same way with the ``ENC_`` registers.
+Encode descriptor ``i`` is at ``ENC_DESC_BASE + 64 i`` and is fetched
+while ``ENC_CONTROL.ENABLE`` is 1, no encode soft reset is in progress,
+the encode ring is not halted and ``ENC_DESC_CONS`` differs from
+``ENC_DESC_PROD``. Encode completion ``i`` is at ``ENC_CMPL_BASE + 64 i``
+and is one beat (see Encode completion entry). The encode completion ring
+is full when (``ENC_CMPL_PROD`` + 1) mod ``ENC_CMPL_SIZE`` =
+``ENC_CMPL_CONS``. An encode completion is written in encode descriptor
+order, only when its ring is not full, and only after every output write
+of its job has its response and every payload read of its job has
+returned its data. ``ENC_CMPL_PROD`` advances after the completion
+write's own response, and ``IRQ_STATUS.ENC_CMPL`` is set in the same
+cycle. The rings of one direction never wait for those of the other.
 
 Descriptor
 ----------
@@ -1134,9 +1286,13 @@ bound assumes that no older soft block is still being read out at the
 job's end time. The testbench checks it in every case without
 backpressure.
 
-Budget. A block with ``soft_en`` and ``early_term`` waits up to
-T_SOFT_WAIT = 56 cycles for each verdict, so its T_iter is that of
-Iteration budget plus T_SOFT_WAIT. Its decision uses
+Budget. A block with ``soft_en`` and ``early_term`` waits for each
+verdict, so its T_iter is that of Iteration budget plus T_SOFT_WAIT = 51
+cycles. The table generator proves this bound over every reachable state of
+the decoder pipeline in both graphs and both schedules (the last layer's
+writes, the snapshot and the CRC over the information columns), and the
+longest case, a BG1 iteration that ends on a core row under single issue,
+reaches it exactly in the decoder testbench. Its decision uses
 T_TAIL_SOFT = T_TAIL + SOFT_DRAIN_COLS + T_DRAIN_FIXED = 235 in place of
 T_TAIL, so the budget rules of Iteration budget hold with these two
 values.
@@ -1234,6 +1390,155 @@ Block CRC fails after the last iteration       The decoded bits are written, and
 A read error response is any RRESP other than OKAY, and a write error
 response any BRESP other than OKAY.
 
+Downlink encoding
+-----------------
+
+For every legal encode descriptor the block reads the A / 8 bytes of the
+transport block at ``tb_addr``, encodes them as TS 38.212 clauses 7.2.1,
+5.2.2, 5.3.2, 5.4.2 and 5.5 describe, and writes the G output bits at
+``out_addr``. Scrambling and modulation are not part of the block.
+
+Encode descriptor
+~~~~~~~~~~~~~~~~~
+
+An encode descriptor is 64 bytes with little-endian fields. The fields that
+it shares with the decode descriptor sit at the same positions.
+
+=========  ======  ==============  ==================================================
+Byte       Bits    Field           Meaning
+=========  ======  ==============  ==================================================
+0-1        15:0    ``tag``         Returned in the completion.
+2          0       ``bg2``         0 for base graph 1, 1 for base graph 2.
+2          7       ``lbrm``        Limited-buffer rate matching.
+3          3:0     ``qm``          Modulation order, 1, 2, 4, 6 or 8.
+3          6:4     ``nl``          Layers, 1 to 4.
+4          1:0     ``rv``          Redundancy version.
+8-11       23:0    ``tbs``         A, transport-block size in bits.
+12-15      31:0    ``g``           G, output bits of the job.
+16-19      31:0    ``tbs_lbrm``    TBS_LBRM for Ncb.
+24-31      63:0    ``out_addr``    Output address, 64-byte aligned.
+32-39      63:0    ``tb_addr``     Transport-block address, 64-byte aligned (the
+                                   position of the decode descriptor's
+                                   ``harq_addr``).
+40-47      63:0    ``cookie``      Returned in the completion.
+=========  ======  ==============  ==================================================
+
+Every other byte and bit is reserved and ignored, including the decode-only
+fields at their decode positions.
+
+An encode descriptor is illegal when any of these holds:
+
+* ``qm`` is not 1, 2, 4, 6 or 8, or ``nl`` is not 1 to 4;
+* ``tbs`` is 0 or not a multiple of 8;
+* no lifting size gives Kb Zc >= K', or Zc exceeds ``Z_MAX``;
+* C above 152, B' not a multiple of C, or BG2 with K' above 3840;
+* ``g`` is 0 or not a multiple of ``qm`` ``nl``, or G' = g / (``qm``
+  ``nl``) is below C;
+* E above 2^24 - 1;
+* ``out_addr`` or ``tb_addr`` not 64-byte aligned;
+* ``lbrm`` set with ``tbs_lbrm`` = 0;
+* C above 1 and K' not a multiple of 8.
+
+For a legal C above 1 the last check is the same as B = A + L not being a
+multiple of 8 C. It puts every code-block boundary of the payload on a
+byte boundary, and every transport-block size of TS 38.214 clause 5.1.3.2
+passes it. With C = 1 it always holds.
+
+C, K', K, Zc, iLS, F, E of each block, k0 and Ncb follow Transport-block
+derivation exactly. An illegal encode descriptor causes no payload read and
+no output write, and its completion reports desc_err alone, with C = 0.
+
+Encoding
+~~~~~~~~
+
+Bit a_k of the transport block (k = 0 to A - 1) is bit 7 - (k mod 8) of
+byte floor(k / 8) at ``tb_addr``, so a_0 is the most significant bit of
+byte 0. The block reads the ceil(A / 512) beats from ``tb_addr`` as one
+run, cut into bursts by the bus rule, with read ID 5. The bytes of the last
+beat past A / 8 are ignored.
+
+1. The transport-block CRC is CRC24A over a_0 to a_(A-1) when A > 3824,
+   else CRC16, and b is a followed by its L parity bits (B = A + L).
+2. With C = 1 the code block is b followed by F filler bits. With C > 1
+   block r holds bits r (K' - 24) to (r + 1) (K' - 24) - 1 of b, then the
+   CRC24B of those bits, then F filler bits. Filler bits are encoded as 0.
+3. Each block is LDPC-encoded with its base graph, Zc and set index. Its
+   circular buffer is the N coded bits from base-graph column 2 on, with
+   position p as in Transport-block derivation. Filler positions count as
+   NULL.
+4. Block r gets E_r bits e, taken from the positions k0, k0 + 1, and on,
+   wrapping from Ncb - 1 to 0 and skipping every filler position. This is
+   the position sequence of Rate recovery.
+5. The bits are interleaved as f[i qm + j] = e[j E_r / qm + i] for
+   j < ``qm`` and i < E_r / ``qm``.
+6. The f sequences of the blocks follow each other in block order, G bits
+   in all.
+
+Encoded output
+~~~~~~~~~~~~~~
+
+The G bits are written at ``out_addr`` as one run of ceil(G / 512) beats,
+cut into bursts by the bus rule, with write ID 6. Bit n of the run (n = 0
+first) is bit 7 - (n mod 8) of byte floor(n / 8), so the first bit is the
+most significant bit of byte 0, as for decoded output. Unused bits of the
+last byte are 0. Every beat has every strobe set, except the last beat,
+which strobes its bytes 0 to ceil((G mod 512) / 8) - 1, or all of them when
+G mod 512 is 0. Output is written for every legal descriptor, whatever the
+outcome of its payload reads.
+
+Encode completion entry
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The entry is 64 bytes, written as one beat with every strobe set and write
+ID 7.
+
+===========  =======  ==============================================================
+Byte         Bits     Content
+===========  =======  ==============================================================
+0-1          15:0     tag
+2            0        desc_err (``ECST_DESC_ERR``)
+2            1        read_err, a payload read had an error response (``ECST_READ_ERR``)
+2            3        out_err, an output write had an error response (``ECST_OUT_ERR``)
+4-5          15:0     C, 0 on desc_err
+8-15         63:0     cookie
+===========  =======  ==============================================================
+
+Every other byte and bit is 0. A completion with desc_err has only the tag,
+bit 0 of byte 2 and the cookie set.
+
+Encode errors
+~~~~~~~~~~~~~
+
+=============================================  ======================================
+Condition                                      Response
+=============================================  ======================================
+Illegal encode descriptor                      No payload read and no output write.
+                                               The completion reports desc_err.
+Error response on an encode descriptor read    That entry is not consumed, so
+                                               ``ENC_DESC_CONS`` stays on it, and the
+                                               encode ring halts
+                                               (``STATUS.ENC_RING_HALTED``,
+                                               ``IRQ_STATUS.ENC_RING_HALT``).
+                                               Encode descriptors read before it
+                                               proceed. Only an encode soft reset
+                                               restarts the ring. The decode ring
+                                               goes on.
+Error response on a payload read               Every beat of that burst counts as
+                                               zero. Encoding goes on, the output is
+                                               written, and the completion reports
+                                               read_err.
+Error response on an output write              The completion reports out_err, and
+                                               ``ENC_ERR_WRITE`` counts the
+                                               completion.
+Error response on an encode completion write   ``ENC_CMPL_PROD`` still advances and
+                                               ``IRQ_STATUS.ENC_CMPL`` is set.
+                                               ``STATUS.ENC_CMPL_WRITE_ERR`` and
+                                               ``IRQ_STATUS.ENC_CMPL_WRITE_ERR``
+                                               are set in the same cycle, and
+                                               ``ENC_ERR_WRITE`` counts it. The
+                                               entry's content is unknown.
+=============================================  ======================================
+
 Resets
 ------
 
@@ -1255,43 +1560,80 @@ although its ready may rise a cycle later.
 Soft reset
 ~~~~~~~~~~
 
-Writing 1 to ``CONTROL.SOFT_RESET`` starts a soft reset. It proceeds in two
-phases.
+Each direction has a soft reset of its own. Writing 1 to
+``CONTROL.SOFT_RESET`` starts a soft reset of the decode direction, and
+writing 1 to ``ENC_CONTROL.SOFT_RESET`` one of the encode direction. A soft
+reset touches nothing of the other direction, whose descriptor fetch,
+bursts and jobs go on and complete as usual, bit for bit. The register
+slave, the host arbiters, ``IRQ_STATUS``, ``IRQ_ENABLE``, every counter,
+``TIME`` and ``BUDGET_RESERVE`` are reset by neither. Both soft resets can
+be in progress at once, each on its own course. A soft reset proceeds in
+two phases.
 
-During the quiesce phase descriptor fetch stops, no new burst is issued on
-either master, TREADY of the LLR stream is low, and the register slave
-accepts no write (AWREADY and WREADY low) while it still serves reads. The
-B response of the CONTROL write that started the soft reset is sent
-normally. Every outstanding burst finishes: read data is accepted and
-discarded, write bursts complete (their data is already held) and their
-responses are accepted. Counters and interrupt causes are updated for these
-responses as usual.
+During the quiesce phase the direction's descriptor fetch stops and no new
+burst with one of its IDs is issued. A descriptor read that the fetch
+decided before the quiesce began can still appear on the bus during it,
+and it is served like an outstanding one. Every outstanding burst of the
+direction finishes: read data is accepted and discarded, write bursts
+complete (their data is already held) and their responses are accepted.
+Counters and interrupt causes are updated for these responses as usual.
+When no burst of the direction is outstanding, the clear takes one cycle.
+It returns the direction's data path, FIFOs, ring indices and status bits
+to their reset values and clears its ``SOFT_RESET`` bit. A cleared
+``RING_HALTED`` or ``ENC_RING_HALTED`` bit ends a ring halt.
 
-When no burst is outstanding, the clear takes one cycle. It returns the data
-path, every FIFO, the HARQ busy state, ``DESC_PROD``, ``DESC_CONS``,
-``CMPL_PROD``, ``CMPL_CONS``, ``STATUS.RING_HALTED`` (which ends a ring
-halt) and ``STATUS.CMPL_WRITE_ERR`` to their reset values and clears
-``CONTROL.SOFT_RESET``. The stream intake's in-packet flag survives, so a
-packet cut by the soft reset is dropped up to its TLAST afterwards, without
-waiting for a descriptor and without counting in ``ERR_TAG``. The soft reset
-keeps ``CONTROL.ENABLE``, the ring bases and sizes, ``IRQ_ENABLE``,
-``IRQ_STATUS``, every counter, ``TIME`` (which keeps counting) and
-``BUDGET_RESERVE``, and it clears the waiting count of every slot.
+=======================  ======================================  ======================================
+Item                     Decode soft reset                       Encode soft reset
+=======================  ======================================  ======================================
+Started by               ``CONTROL.SOFT_RESET``                  ``ENC_CONTROL.SOFT_RESET``
+Bursts waited for        host IDs 0 to 3 and every HARQ burst    host IDs 4 to 7
+Also stopped             TREADY of the LLR stream is low         nothing else
+Indices cleared          ``DESC_PROD``, ``DESC_CONS``,           ``ENC_DESC_PROD``, ``ENC_DESC_CONS``,
+                         ``CMPL_PROD``, ``CMPL_CONS``            ``ENC_CMPL_PROD``, ``ENC_CMPL_CONS``
+Status bits cleared      ``RING_HALTED``, ``CMPL_WRITE_ERR``     ``ENC_RING_HALTED``,
+                                                                 ``ENC_CMPL_WRITE_ERR``
+Other state cleared      HARQ busy state, waiting count of       none
+                         every slot
+Kept                     ``CONTROL.ENABLE``, decode ring bases   ``ENC_CONTROL.ENABLE``, encode ring
+                         and sizes                               bases and sizes
+=======================  ======================================  ======================================
 
-Jobs in flight at a soft reset get no completion and no further output,
-soft-output or HARQ writes, and their soft output may be partly written. A HARQ buffer whose write-back was cut between write 2 and
+The stream intake's in-packet flag survives the decode soft reset, so a
+packet cut by it is dropped up to its TLAST afterwards, without waiting for
+a descriptor and without counting in ``ERR_TAG``.
+
+The register slave keeps accepting reads and writes during either soft
+reset, and every write takes effect as usual with one exception: a write of
+a ring index register of a direction whose soft reset is in progress
+(``DESC_PROD`` or ``CMPL_CONS`` for decoding, ``ENC_DESC_PROD`` or
+``ENC_CMPL_CONS`` for encoding) is ignored. A soft reset is in progress
+from the cycle after the write that starts it up to and including the
+cycle of its clear, and a read samples its ``SOFT_RESET`` bit as 1 in
+exactly these cycles. A register write takes effect in the cycle before
+its B response is offered, and a read samples the register in the cycle
+after its address is accepted. Writing 1 to a ``SOFT_RESET`` bit that
+reads 1 has no effect. Write the indices of a direction only after its
+``SOFT_RESET`` bit reads 0.
+
+Decode jobs in flight at a decode soft reset get no completion and no
+further output, soft-output or HARQ writes, and their soft output may be
+partly written. A HARQ buffer whose write-back was cut between write 2 and
 write 6 keeps the state UPDATING, so its next use flushes. A job whose
 write 6 was already issued leaves its buffer VALID with its transmission
 combined in, although the job gets no completion. After a soft reset you
 must therefore resend every job that got no completion with ``harq_flush``
-set, so that no transmission is counted twice.
+set, so that no transmission is counted twice. Encode jobs in flight at an
+encode soft reset get no completion and no further payload reads or output
+writes, and their output may be partly written. Resend them afterwards.
 
 Because every issued write burst already holds its data, the quiesce phase
 ends within the response latency of the memories and never waits on the
 pipeline. In particular a soft reset does not wait for code blocks in the
-decoder cores. A block that a core is still decoding, or whose result waits
-for the output unit, is dropped by the clear. After the soft reset both rings are empty at index 0, and you
-restart by writing descriptors from entry 0 and then ``DESC_PROD``.
+decoder cores or the encoder. A block that a core is still decoding, or
+whose result waits for the output unit, is dropped by the clear, and so is
+a block in the encoder. After a soft reset both rings of the direction are
+empty at index 0, and you restart by writing descriptors from entry 0 and
+then the producer index.
 
 Concurrent requests
 -------------------
@@ -1307,7 +1649,7 @@ Concurrent requests
    * - W1C write of ``IRQ_STATUS`` in the cycle hardware sets the same bit
      - The set wins and the bit stays 1.
    * - Write of a counter in the cycle it increments
-     - The clear applies and the event still counts, so the counter holds the events of that cycle (1, or 2 for ``ERR_WRITE`` when a completion with out_err also had a completion write error).
+     - The clear applies and the event still counts, so the counter holds the events of that cycle (1, or 2 for ``ERR_WRITE`` or ``ENC_ERR_WRITE`` when a completion with out_err also had a completion write error).
    * - AXI4-Lite read and write accepted in the same cycle, same or different address
      - Both are served. The read returns the value before the write.
    * - W1C write of ``IRQ_STATUS`` accepted in the same cycle as a read of ``CMPL_PROD``
@@ -1320,14 +1662,16 @@ Concurrent requests
      - Completions wait, the pipeline backs up to the LLR stream (TREADY low) and nothing is lost.
    * - Two descriptors naming the same HARQ buffer
      - The second waits, header read included, until the first's last HARQ write has its response.
-   * - ``DESC_PROD`` (or any) write during a soft reset
-     - Held off until the soft reset has ended, then applied, so it lands on the cleared indices.
+   * - Ring index write of a direction during its own soft reset
+     - Ignored, so the indices stay cleared. Every other write is accepted and applied at once.
+   * - ``DESC_PROD`` or ``CMPL_CONS`` write during an encode soft reset, ``ENC_DESC_PROD`` or ``ENC_CMPL_CONS`` write during a decode soft reset
+     - Applied as usual, because the index belongs to the other direction.
    * - Soft reset while a HARQ, output or soft-output write burst is in flight
      - The burst completes, because its data was held before its address.
    * - Soft reset during a packet
      - TREADY is low until the clear, then the rest of the packet is dropped up to TLAST.
-   * - Host output, completion and soft-output writes
-     - Arbitrated a whole burst at a time, round robin. Completions follow the completion rule.
+   * - Host output, completion, soft-output, encoded output and encode completion writes
+     - Arbitrated a whole burst at a time, round robin. Completions follow the completion rule of their direction.
    * - Soft reset while a code block drains its soft values or while they are read out
      - The drain and the read-out are dropped with the data path. Soft-output bursts already issued complete.
    * - HARQ transactions of different transport blocks
@@ -1342,6 +1686,24 @@ Concurrent requests
      - The reserve follows the new value within AGE cycles, and a decision in between uses either value.
    * - Soft reset while budgeted blocks are waiting or being decoded
      - The waiting counts are cleared with the data path. ``TIME`` keeps counting and ``BUDGET_RESERVE`` is kept.
+   * - Decode descriptor reads, encode descriptor reads and payload reads
+     - Arbitrated a whole burst at a time, round robin. The order between the directions is free, and within each direction it is as stated for that direction.
+   * - Read data of different IDs interleaved beat by beat
+     - Each beat goes to the source of its RID. Results do not depend on the interleaving.
+   * - Soft reset of one direction while the other direction's jobs run
+     - The other direction's descriptor fetch, bursts and jobs go on and complete bit for bit. The host arbiters keep serving them.
+   * - Decode and encode soft resets in progress at the same time
+     - Each waits for the bursts of its own IDs and clears in its own cycle.
+   * - ``CONTROL`` write while the encode direction runs, or ``ENC_CONTROL`` write while the decode direction runs
+     - Each register holds only its own direction's bits, so the other direction is unaffected.
+   * - Decode ring waiting for a missing LLR packet while encode jobs are posted
+     - The encode jobs are fetched, encoded and completed as usual.
+   * - Full encode completion ring
+     - Encode completions wait, the encode pipeline backs up to its payload reads, and nothing is lost. The decode direction is not affected.
+   * - ``ENC_DESC_PROD`` write while an encode descriptor fetch is under way
+     - As for ``DESC_PROD``: no entry is fetched twice or skipped.
+   * - ``ENC_CMPL_CONS`` write while an encode completion waits on a full ring
+     - The order is free. The completion is written in that cycle or the next.
 
 Performance
 -----------
@@ -1360,3 +1722,9 @@ Performance
      - At most 0.55 times the cycles per code block of one core
    * - BG1, every extension row active, ``DUAL_ISSUE`` = 0
      - At most 1.1 times the circulants issued plus 8 cycles per iteration
+   * - Encoding: BG1, Zc 384, E 9600, Qm 8, rv0, back-to-back 8-block transport blocks, 120-cycle memory latency
+     - At most 128 cycles per code block
+   * - Encoding: same with E = Ncb = 25,344, every extension row run
+     - At most 352 cycles per code block
+   * - Decoding with encode jobs running at the same time
+     - The decode figures above, apart from the host-master sharing of Bus rules

@@ -81,15 +81,22 @@ ends, and the side is then freed when its last column is written.
 Soft reset
 ----------
 
-ym_front drives ``o_srst_quiesce`` from the moment SOFT_RESET is written
-until the clear. While it is high no unit starts a new AXI burst or accepts
-stream data, every unit still completes the bursts it has issued, and every
-unit with an AXI port reports ``o_axi_idle`` when none is outstanding. When
-every ``o_axi_idle`` is high, ym_front drives ``o_srst_clear`` for one cycle,
-and every unit returns its data path, FIFOs and counters to the reset state
-in that cycle, except the stream intake's in-packet flag. A unit that issues
-write addresses holds the whole burst's data before it issues the address,
-so a quiesced pipeline can never stall a burst that has started.
+Each direction has a soft-reset sequencer (ym_srst), in ym_front for
+decoding and in ym_enc_front for encoding. Neither waits for the other. The
+sequencer drives ``o_srst_quiesce`` from the cycle after its SOFT_RESET bit
+is written until the clear. While it is high no unit of the direction starts
+a new AXI burst or accepts stream data, every unit still completes the
+bursts it has issued, and every unit with an AXI port reports ``o_axi_idle``
+when none is outstanding. A data or completion burst whose address the host
+arbiter has not taken does not count, because the arbiter's block mask keeps
+it off the master and the clear drops it. After a settle cycle, once every
+idle flag of the direction is high, the sequencer drives ``o_srst_clear``
+for one cycle. Every unit of the direction returns its data path, FIFOs and
+counters to the reset state in that cycle, except the stream intake's
+in-packet flag. A unit that issues write addresses holds the whole burst's
+data before it issues the address, so a quiesced pipeline can never stall a
+burst that has started. The Soft reset part of Downlink encoder compares the
+two directions.
 
 In the clear cycle ym_dec accepts no block on ``dec_blk`` and offers
 nothing on ``dec_res`` and ``dec_col``, so no transfer on these channels
@@ -233,9 +240,8 @@ ym_soft_match      walks the block's E positions from k0 in de-interleaver row
 ym_soft_ilv        collects the Qm row segments of one round in flops and gathers
                    them into chunks of 64 values in packet order.
 ym_soft_wr         packs chunks into beats, so that a block starts where the
-                   previous one ended, stages 16 beats, cuts bursts by the bus
-                   rule, keeps at most 8 bursts outstanding and reports each
-                   transport block after its last write response.
+                   previous one ended, and writes them through ym_wr_run (see
+                   Shared write-out).
 =================  ================================================================
 
 The next drain is granted only after the read-out has issued the last
@@ -243,19 +249,439 @@ read of the previous block, so one buffer suffices. The grant waits for
 the transport-block record because the rate matcher needs Qm before the
 first run.
 
-Host write port
----------------
+Host master
+-----------
 
-ym_out (ID 1), the completion writer in ym_front (ID 2) and ym_soft (ID 3)
-each drive an AXI4 write request (AW, W, B) into ym_host_wr_arb, which
-grants whole bursts round robin, keeps write data in address order and
-routes each response by ID. A source raises its write address only when
-it holds every beat of the burst, and an assertion per source checks that
-its write data never pauses between the first and the last beat of a
-granted burst. Without this rule a burst of ym_out that needs the next
-code block could hold the channel while that block's drain waits for
-ym_soft's writes.
-Descriptor reads (ID 0) use the read channels of m_axi_host directly.
+Both directions share ``m_axi_host`` through two arbiters in rtl/lib, which
+take their sources as arrays of ``SOURCES`` entries, each with an ID
+(``SOURCE_IDS``) and a bit of the block mask ``i_block``. ym_top connects
+the sources in this order and drives the mask bits from the quiesce of each
+direction:
+
+=======  =====  ======================================  ==  ==================
+Channel  Index  Source                                  ID  Blocked during
+=======  =====  ======================================  ==  ==================
+read     0      decode descriptor fetch (ym_front)      0   never
+read     1      encode descriptor fetch (ym_enc_front)  4   never
+read     2      payload reads (ym_enc_in)               5   encode quiesce
+write    0      ym_out                                  1   decode quiesce
+write    1      completion writer of ym_front           2   decode quiesce
+write    2      ym_soft                                 3   decode quiesce
+write    3      ym_enc_out                              6   encode quiesce
+write    4      completion writer of ym_enc_front       7   encode quiesce
+=======  =====  ======================================  ==  ==================
+
+Both arbiters grant a whole burst at a time, round robin from the source
+after the last one granted. A blocked source gets no new grant, and a
+request that it leaves up is dropped by the clear of its direction. The
+descriptor fetches are not blocked, because a fetch waits for every request
+it has raised, and a request blocked just as the quiesce starts would hold
+its soft reset off forever.
+
+ym_host_wr_arb registers the granted address and pushes the source index
+into a 4-entry order FIFO, which selects the source of the write data. Data
+therefore follows address order, and at most four granted bursts wait for
+their data. Responses are routed by BID, and a BID that matches no source
+goes to source 0. A source raises its write address only when it holds every
+beat of the burst, and an assertion per source checks that its write data
+never pauses between the first and the last beat of a granted burst. Without
+this rule a burst of ym_out that needs the next code block could hold the
+channel while that block's drain waits for ym_soft's writes.
+
+ym_host_rd_arb has no address register. The chosen request reaches the
+master in the cycle its source raises it. A lone source thus sees no extra
+cycle, and decode descriptor reads keep the timing they had without the
+encoder. Each source holds its request in a register, which keeps this path
+short. When the master stalls a request, the choice is locked from the next
+cycle and the request stays on the master even if its source is blocked
+meanwhile, because AXI does not allow a valid address to be withdrawn. The
+encode soft reset waits while the payload reader's ``o_ar_held`` is set,
+because its clear would otherwise withdraw a request that the master has
+already seen. Read data goes to the source whose ID equals RID, beat by
+beat, and bursts of different IDs can interleave. Data of an unknown ID is
+accepted and dropped. A source issues a read only when it has room for all
+of its beats, which keeps the R channel from waiting on it.
+
+Shared write-out
+----------------
+
+In the write path ym_out, ym_soft_wr and ym_enc_out only pack their streams
+into 512-bit beats. The rest is one library module, ym_wr_run, that each of
+them instantiates:
+
+===========  ===========================================  ===========  =========
+Instance     Packing in front                             STAGE_DEPTH  HAS_CHECK
+===========  ===========================================  ===========  =========
+ym_out       decoded columns to beats, TB CRC check       32           1
+ym_soft_wr   64-value chunks to beats                     32           0
+ym_enc_out   128-bit chunks to beats                      32           0
+===========  ===========================================  ===========  =========
+
+A run is the output of one transport block. Its record (first beat address,
+beat count, bytes of the last beat with 0 for 64, and a skip flag for a run
+without writes) arrives before its beats. Two records are held, which lets
+the next run be staged while the bursts of the previous one are still being
+issued. ym_out sets the skip flag for desc_err jobs. Beats that follow the
+run's last beat up to ``i_beat_last`` are taken and dropped, so that ym_out
+can pass the TB CRC bits that follow the payload through its packer into the
+CRC check without writing them.
+
+The beats are written into a stage, a ym_ram_1r1w of ``STAGE_DEPTH`` beats
+(twelve fakeregfile_32x46 macros at 32 beats). A burst is cut at every
+16-beat address boundary (1 KB) and at the end of the run, one cycle ahead
+of its grant. It is granted only when all of its beats are staged and none
+is claimed by an earlier burst, fewer than 8 bursts are outstanding and the
+direction is not quiesced. The beat address is kept as a 16-bit low part and
+a high part incremented a cycle ahead, to keep wide adders out of the issue
+loop. Staged beats are read into a 4-entry W FIFO, and the last beat of the
+run gets strobes for its tail bytes only.
+
+Each instance has one write ID, and AXI returns its responses in issue
+order. An 8-entry FIFO marks the last burst of each run, the error responses
+of a run are ORed up to that burst, and the outcome (``ym_tb_done_t``, err
+for any error response) leaves in run order after the run's last response.
+With ``HAS_CHECK`` the outcome also waits for the run's check result, which
+ym_out uses for the TB CRC verdict.
+
+The packer's ready comes from a registered room flag, not from the stage
+count, to keep a flop on that path. The flag is exact, but an entry freed by
+a read is seen one cycle late, which costs one beat of depth. The stage
+holds two full bursts because a burst goes out only when all of its up to 16
+beats are staged, and the next burst must fill while the previous one is
+read out. With 32 beats the packer keeps one beat per cycle in spite of the
+lagging flag.
+
+``o_axi_idle`` is high when no granted burst is outstanding.
+
+Downlink encoder
+----------------
+
+The encode direction is a pipeline of five units in rtl/enc. It shares only
+the register slave, the host master and the interrupt with the decode
+direction. Code blocks pass through it one at a time in encode-descriptor
+order, from ym_enc_in through ym_enc_core to ym_enc_rm by two pairs of
+sides.
+
+=============  ===================================  ==============================================
+Unit           Contains                             Function
+=============  ===================================  ==============================================
+ym_enc_front   ym_desc_fetch, ym_derive,            Fetches encode descriptors (ID 4), derives and
+               ym_cb_gen, ym_enc_cmpl               checks each job, forks the legal ones into the
+                                                    pipeline and writes completions (ID 7).
+ym_enc_in      ym_enc_in_rd, ym_enc_in_seg,         Reads the payload (ID 5), attaches the CRCs,
+               ym_enc_in_crc, ym_enc_in_col         segments and writes information columns.
+ym_enc_core    ym_enc_core_setup, ym_enc_core_gen,  Encodes one circulant per cycle and writes the
+               ym_enc_core_dp, ym_enc_core_wr,      circular buffer into the codeword buffer.
+               ym_enc_ibuf, ym_enc_cwbuf
+ym_enc_rm      ym_enc_rm_setup, ym_enc_ilv          Selects E bits per block and interleaves them.
+ym_enc_out     ym_wr_run                            Concatenates the blocks' bits into the output
+                                                    run and writes it (ID 6).
+=============  ===================================  ==============================================
+
+==============  ===================  ============  ============  ======================================
+Channel         Payload              From          To            Notes
+==============  ===================  ============  ============  ======================================
+tb_enc_in       ym_tb_ctx_t          ym_enc_front  ym_enc_in     one per legal transport block
+tb_enc_out      ym_tb_ctx_t          ym_enc_front  ym_enc_out    one per legal transport block
+enc_cb          ym_enc_cb_t          ym_enc_front  ym_enc_in     one per code block, in order
+enc_in_done     ym_tb_done_t         ym_enc_in     ym_enc_front  err = payload read error
+enc_blk         ym_enc_cb_t          ym_enc_in     ym_enc_core   with ``enc_blk_side``, a complete
+                                                                 information side
+enc_cw          ym_enc_cb_t          ym_enc_core   ym_enc_rm     with ``enc_cw_side``, a complete
+                                                                 codeword side
+enc_bits        128 bits and count   ym_enc_rm     ym_enc_out    first bit at bit 127, with
+                                                                 ``blk_last`` and ``tb_last``
+enc_out_done    ym_tb_done_t         ym_enc_out    ym_enc_front  err = output write error
+==============  ===================  ============  ============  ======================================
+
+Besides the channels, ym_enc_in writes the information buffer inside
+ym_enc_core (``info_we``, ``info_side``, ``info_col``, ``info_data``, lane l
+of column j being bit j Zc + l of the block), and ym_enc_rm reads the
+codeword buffer (``cw_rd_en``, ``cw_rd_side``, ``cw_rd_word``), which
+returns ``{word w + 1, word w}`` exactly ``ENC_CW_RD_LAT`` (2) cycles later.
+``info_release`` and ``cw_release`` with their side bits hand the sides
+back.
+
+Front end
+~~~~~~~~~
+
+ym_enc_front forces the decode-only fields off before ym_derive (harq_en,
+compand, soft_en and budget_en 0, max_iter 1, pre_iter 0) for the derivation
+to check only what encoding uses, and it adds the encode checks (tb_addr
+alignment, K' mod 8 with C above 1) after it. A record is forked only when
+each receiver has room: both unit queues, the 8-entry completion queue and,
+for a legal job, ym_cb_gen and a 2-entry Qm queue. The completion queue
+therefore bounds the transport blocks in flight to 8. Illegal jobs enter the
+completion queue only. The Qm queue beside ym_cb_gen supplies Qm to each
+``ym_enc_cb_t``, because ``ym_cb_ctx_t`` has no such field.
+
+ym_enc_cmpl writes the entry at the head of its queue once the entry has
+desc_err or both reports have arrived, the ring has room and fewer than 4
+completion writes are outstanding. Room is counted from the issue index. An
+entry written but not yet answered therefore already occupies its slot.
+``ENC_CMPL_PROD`` advances, and the events fire, at each write response. The
+error flags of each entry wait in a FIFO until then.
+
+Payload input
+~~~~~~~~~~~~~
+
+ym_enc_in_rd reads each transport block in bursts by the bus rule, with at
+most ``ENC_PAYLOAD_BURSTS`` (4) outstanding. It issues a burst only when the
+64-beat read buffer has credit for all of its beats, and it takes the next
+transport block as soon as the last burst of the current one is issued. A
+burst is released to the CRC stage only when all of its beats are in, so an
+error response on any beat zeroes the whole burst. The 1 KB part of the
+address is incremented a cycle ahead, because a 54-bit carry chain does not
+fit in the issue cycle.
+
+ym_enc_in_seg passes one beat per cycle through three beat-wide CRC engines
+(ym_enc_in_crc): CRC24A and CRC16 for the transport block, both computed and
+one chosen at the end, and CRC24B for the code blocks. An engine takes the
+pad of a partial last beat out by a multiplication by x^(-8p) for p pad
+bytes, which lets a message end at any byte. A beat that ends one code block
+and starts the next goes through the CRC24B engine twice and takes two
+cycles.
+
+The last block of a segmented transport block ends with the TB CRC, which is
+known only after the last payload beat. Its CRC24B is therefore computed
+over its payload bytes alone, and ym_enc_in_col extends it over the 24 TB
+CRC bits before it writes the tail. A segmented transport block is longer
+than 3824 bits, so that TB CRC is always CRC24A.
+
+ym_enc_in_col writes one Zc-lane column per cycle from a window of two
+beats: the payload lanes, then the tail (the TB CRC and CRC24B where they
+apply), then zero fillers, up to all Kb columns (22 for BG1, 10 for BG2).
+The lane counts of each column are found a column ahead. The side is offered
+on ``enc_blk`` in the cycle after its last column is written.
+
+Side ownership
+~~~~~~~~~~~~~~
+
+=============  =====================  ===============================  =================================
+Side pair      Owners in turn         Taken when                       Freed when
+=============  =====================  ===============================  =================================
+Information    ym_enc_in_col, then    A block context arrives and the  The core's generator has issued
+               ym_enc_core            next side in turn is free.       the block's last circulant and
+                                                                       its writer has copied the last
+                                                                       systematic column.
+Codeword       ym_enc_core, then      The core accepts a block on      The read data of the block's
+               ym_enc_rm              ``enc_blk`` and the next side    last run is back in ym_enc_rm.
+                                      in turn is free.
+=============  =====================  ===============================  =================================
+
+Both pairs alternate strictly, so blocks keep their order and each side
+carries its block's context. A codeword side goes from the core (written
+column by column) to the rate matcher once its last column is in the banks.
+ym_enc_rm takes a side as soon as its setup stage is idle, which can be
+while it still walks the other side. It then holds both sides, and the core
+waits for the release before it accepts the next block. In the throughput
+case this loop sets the rate (see Budgets). Assertions in ym_enc_core check
+each read, write and release against the side states.
+
+Storage
+~~~~~~~
+
+====================  =============================================  ======================
+Store                 Organization                                   Macros at Z_MAX 384
+====================  =============================================  ======================
+Payload read buffer   64 beats of 512 bits                           8 fakeregfile_64x64
+Information buffer    two copies of 64 by Z_MAX bits, address        12 fakeregfile_64x64
+                      {side, column}, 22 of 32 entries per side
+Codeword buffer       four banks of 128 by 128 bits, address         8 fakeregfile_128x64
+                      {side, row}, 50 of 64 rows per side
+Interleaver rounds    two rounds of 8 by 128 bits                    flops
+Output stage          32 beats of 512 bits in ym_wr_run              12 fakeregfile_32x46
+====================  =============================================  ======================
+
+Every RAM sits behind ym_ram_1r1w. The information buffer takes one write
+and two reads per cycle (the circulant port and the copy port), so
+ym_enc_ibuf keeps two copies that both take each write.
+
+The codeword buffer holds a block's circular buffer as 128-bit words. Word w
+holds positions 128 w to 128 w + 127 (position 128 w + i at bit i) and sits
+in bank w mod 4 at row w / 4. 198 words cover 66 columns of 384. A column of
+up to 384 positions at any bit offset touches at most four consecutive
+words, one per bank, and is written in one cycle, and a read of words w and
+w + 1 covers any 128-position run. ym_enc_cwbuf shifts each column to its
+bit offset in a first stage and writes the completed words in a second. The
+word that a column leaves unfinished is kept in flops and merged into the
+first word of the next column, which writes it whole, because the macros
+have no write mask. The last column of a block writes its unfinished word as
+it is. This carried word is correct only because the writer delivers columns
+in ascending position order.
+
+Encoding core
+~~~~~~~~~~~~~
+
+ym_enc_core_gen reads the base-graph tables through a separate ym_sched_rom
+in slot order (``READ_ORDER`` 0), in which each row lists its columns in
+ascending order. For each block it issues the information circulants of core
+rows 0 to 3, then the kernel circulants of extension rows 4, 5 and on, each
+row's information columns before its core parity columns. It stops after the
+last extension row whose column holds a position that the rate matcher
+reads. ym_enc_core_setup finds the highest position read (Ncb - 1 when the
+selection wraps) from k0, E, Ncb and the filler range in eight pipeline
+stages, which end before the shortest core phase (the 27 circulants of BG2).
+The generator reduces each shift modulo Zc in two stages of conditional
+subtractions, using Zc = base 2^exponent of the set.
+
+ym_enc_core_dp issues one column per cycle into a separate ym_shift
+(``WIDTH`` 1), and the rotated column arrives three cycles later. The core
+rows sum into four row registers and an extension row into one. An extension
+row's parity column has shift 0 in that row and no entry in any other row.
+The row's sum is therefore its parity column, which goes to the writer
+through a 2-entry FIFO.
+
+All graphs and sets have the same core parity structure, which
+``core_structure_ok`` asserts for the tables. p0 appears in three core rows,
+two of them (the pair rows) with one shift v_pair and the third (the odd
+row) with v_odd, and p_m (m = 1 to 3) appears with shift 0 in rows m - 1 and
+m. The shifts themselves come from the tables, never from a fixed pattern.
+Let s_i be the information sum of row i and S = s0 + s1 + s2 + s3. The chain
+and the pair terms cancel in S, which leaves S = P^(v_odd) p0. After the
+last core product arrives, two solve passes take issue slots ahead of any
+circulant:
+
+1. S rotated by Zc - v_odd gives p0.
+2. S rotated by v_pair - v_odd gives P^(v_pair) p0. With t_i = s_i plus
+   the p0 term of row i (this product for the pair rows, S for the odd
+   row, nothing for the fourth row), p1 = t0, p2 = t0 + t1 and
+   p3 = t0 + t1 + t2.
+
+When you read ym_enc_core_dp, note that the row sums and parity columns are
+single registers, which gives four stall rules:
+
+* A core circulant of the next block waits until the second solve pass
+  has issued.
+* The first solve pass waits until the writer has taken the previous
+  block's p3.
+* A parity circulant of an extension row waits until its block's parity
+  columns are valid, which the second pass's result bypasses.
+* An extension row's last circulant waits for room in the result FIFO.
+
+Because an extension row lists its information columns first, the first
+extension row fills the cycles between the last core circulant and the
+solve.
+
+ym_enc_core_wr writes the block's CB columns in ascending order at positions
+c Zc. The Kb - 2 systematic columns come first, copied from information
+columns 2 and up through the copy port, so they need no circulant slot and
+start as soon as the block is accepted. p0 to p3 follow, then the extension
+columns from the FIFO. Two extension columns are not written in consecutive
+cycles, because the FIFO is popped in the data stage. Each extension row has
+at least two circulants, which keeps this from slowing the core.
+
+Rate matcher
+~~~~~~~~~~~~
+
+The E bits of a block form Qm interleaver rows of E / Qm bits, row j
+starting j E / Qm bits into the selection. ym_enc_rm walks them round by
+round. A round reads the next segment of row 0, then of row 1, and so on to
+the last row, a segment being 128 bits or, in the last round, the rest of
+the row. The walker keeps its place as a non-filler index v from 0 to L - 1,
+where L is Ncb less the filler positions below Ncb, together with its
+distances to the filler start and to the wrap. A segment that crosses either
+is cut there into runs, one per cycle, without a wide compare. A run reads
+two adjacent words at position p, which is v below the filler start and v
+plus the filler count above it. The data is shifted by the run's offset into
+its lanes of a segment register, and a complete segment enters an 8-entry
+FIFO toward the interleaver, whose slots the walker reserves by a credit
+count.
+
+ym_enc_rm_setup prepares the next block while the current one is walked. It
+derives the filler range, L, the non-filler index of k0 and E / Qm, and
+accumulates the row starts v0 + j E / Qm modulo L one row per cycle, 14
+cycles in all at Qm 8. E / 6 is computed as E / 2 times the inverse of 3
+modulo 2^23, which is exact because E / 2 is a multiple of 3. When E / Qm is
+L or more (heavy repetition) the row step is first reduced modulo L by the
+sequential divider ym_divider, which adds about 24 cycles to that block's
+setup.
+
+ym_enc_ilv writes the Qm segments of a round into one of two round buffers
+and then reads the round as Qm chunks of 128 bits. Bit n of the round comes
+from row n mod Qm at offset n / Qm, a fixed gather for each Qm, and the
+first bit in transmission order goes to bit 127. Only the last chunk of a
+block can be partial.
+
+Output
+~~~~~~
+
+ym_enc_out packs the chunks at bit granularity into 512-bit beats, across
+block boundaries, with the run's first bit at the top and all bits below the
+fill zero. Byte k of a beat takes run bits 8 k to 8 k + 7, the first of them
+at bit 7. A skid register on the input keeps the rate matcher's ready off
+the writer's path.
+
+Soft reset
+~~~~~~~~~~
+
+=====================  ============================================  ============================================
+Item                   Decode direction                              Encode direction
+=====================  ============================================  ============================================
+Sequencer              ym_srst in ym_front                           ym_srst in ym_enc_front
+Waits for              ym_front's descriptor fetch and completion    ym_enc_front's descriptor fetch and
+                       writer, ``o_axi_idle`` of ym_harq, ym_out     completion writer, ``o_axi_idle`` of
+                       and ym_soft                                   ym_enc_in and ym_enc_out, and no payload
+                                                                     read held on the master
+Does not wait for      blocks in the decoder cores or in ym_out      blocks in ym_enc_core, ym_enc_rm or the
+                                                                     packer of ym_enc_out
+Clears                 the decode data path from ym_front to ym_out  each encode unit from ym_enc_front to
+                       and ym_soft, both cores, the channel-buffer   ym_enc_out, both side pairs, the encode
+                       pool, the waiting counts of ym_budget, the    ring indices, ``ENC_RING_HALTED`` and
+                       decode ring indices, ``RING_HALTED`` and      ``ENC_CMPL_WRITE_ERR``
+                       ``CMPL_WRITE_ERR``
+Keeps                  the stream intake's in-packet flag,           ``ENC_CONTROL.ENABLE``, the encode ring
+                       ``CONTROL.ENABLE``, the decode ring bases     bases and sizes
+                       and sizes
+=====================  ============================================  ============================================
+
+Neither clears the register slave, the host arbiters, ``IRQ_STATUS``,
+``IRQ_ENABLE``, the counters, ``TIME`` or ``BUDGET_RESERVE``. The encode
+clear frees all sides and leaves the RAMs as they are, because each side is
+written before it is read again. ym_enc_core and ym_enc_rm have no bus
+traffic and ignore the quiesce. In the clear cycle ym_enc_in, ym_enc_core,
+ym_enc_rm and ym_enc_out accept nothing, so no handshake straddles the
+clear.
+
+Budgets
+~~~~~~~
+
+In the throughput case (BG1, Zc 384, C = 8 with K' = 8448 and no fillers,
+E = 9600, Qm 8, k0 = 0) the selection ends at position 9,599 in CB column 24,
+so extension row 4 is the only one run. On its own, each stage needs fewer
+cycles per block than the measured figure:
+
+=================  =========================================================  ======
+Stage              Work per block                                             Cycles
+=================  =========================================================  ======
+ym_enc_core        67 information circulants, 2 solve passes and the 2        71
+                   circulants of row 4
+ym_enc_rm          8 rows of 1,200 bits at 10 segments each, and a load       81
+                   cycle
+ym_enc_in          22 columns                                                 22
+Host master        16.5 payload beats read, 18.75 output beats written        19
+=================  =========================================================  ======
+
+The codeword sides set the rate. A side is taken when the core accepts a
+block and comes back only after the rate matcher has walked it. In between
+lie about 87 cycles from acceptance to hand-over (the 69 generator cycles
+and the pipeline through the datapath, the writer and the codeword buffer),
+14 cycles of rate-matcher setup, 81 cycles of walk and 5 cycles until the
+release reaches the core, about 187 cycles in all. With two sides in the
+loop, a block leaves every 187 / 2 = 94 cycles on average.
+
+With E = Ncb = 25,344 the selection ends at Ncb - 1 and all 42 extension
+rows run. The core then issues 265 circulants and 2 solve passes back to
+back, 267 cycles, and sets the rate. The rate matcher needs 200 segment
+cycles there (8 rows of 3,168 bits at 25 segments each, the partial segment
+of each row counted).
+
+==============================  ===============================  ======
+Case (make test)                Measured cycles per code block   Target
+==============================  ===============================  ======
+top-enc_throughput              94                               128
+top-enc_throughput_all_ext      267                              352
+==============================  ===============================  ======
 
 Library modules
 ---------------
@@ -271,5 +697,12 @@ ym_ram_1r1w         WIDTH, DEPTH; i_clk, i_we, i_waddr, i_wdata, i_re, i_raddr,
                     o_rdata. Read data one cycle after i_re. Macros above 4096 bits.
 ym_ram_1rw          WIDTH, DEPTH; i_clk, i_en, i_we, i_addr, i_wdata, o_rdata. Read
                     data one cycle after i_en with i_we low. Macros above 4096 bits.
-ym_host_wr_arb      see Host write port (three sources).
+ym_host_wr_arb      SOURCES, SOURCE_IDS; i_block, AW, W and B of each source as
+                    arrays, the host write channels. See Host master.
+ym_host_rd_arb      SOURCES, SOURCE_IDS; i_block, AR of each source as arrays,
+                    o_rvalid, i_rready and o_ar_held per source, the host read
+                    address channel and RID. See Host master.
+ym_wr_run           STAGE_DEPTH, BEATS_W, HAS_CHECK; i_srst_quiesce, i_clr,
+                    o_axi_idle, the run record, the beats, the check result, AW, W
+                    and B toward the arbiter, the outcome. See Shared write-out.
 ==================  ================================================================

@@ -213,16 +213,19 @@ The wait runs from the last write of the iteration's last layer through the
 CRC of the snapshot to the refill of the three table stages. It is longest when
 the iteration ends on a core row, because that row writes 19 columns. T_iter
 of a soft_en block with early termination therefore includes T_SOFT_WAIT
-(56 cycles), and its deadline comparison uses T_TAIL_SOFT, which adds the
-longest drain to T_TAIL. Both constants are in the package.
+(51 cycles), and its deadline comparison uses T_TAIL_SOFT, which adds the
+longest drain to T_TAIL. Both constants are in the package. The generator
+bounds the wait over every reachable state of its cycle model, as it bounds
+T_iter, and its check fails when the bound exceeds T_SOFT_WAIT: 51 cycles
+for BG1 with single issue, 47 with dual issue and 27 for BG2.
 
 =====================================  ======  =========  ==============
 Case (soft_en, early termination)      Issue   T_iter     Measured
 =====================================  ======  =========  ==============
-BG1, every row                         single  391        377
-BG1, every row                         dual    381        352
-BG1, core rows alone                   single  137        132
-BG1, core rows alone                   dual    141        132
+BG1, every row                         single  386        377
+BG1, every row                         dual    376        352
+BG1, core rows alone                   single  132        132
+BG1, core rows alone                   dual    136        132
 =====================================  ======  =========  ==============
 
 The measured wait from an iteration's last circulant to the next one's first

@@ -731,6 +731,14 @@ module. Only the coverage run counts the bins, because Verilator's
 ``get_coverage()`` returns 0, so ``make coverage`` reads them from the
 merged coverage data.
 
+The encode bins belong to ``ym_tb_cover_enc``, which takes nothing from inside
+the design. It derives C, Zc, the set, E, k0, Ncb and the filler range of
+every encode descriptor read at the host port, as the specification gives
+them, and follows the bursts of both directions to tell the phase that a soft
+reset meets. A row segment is the 128 positions that the rate matcher reads in
+one cycle. It is cut when the positions of the circular buffer that it holds
+jump over the filler range or wrap at Ncb inside it.
+
 .. list-table::
    :header-rows: 1
    :widths: 20 55 25
@@ -828,6 +836,35 @@ merged coverage data.
        a soft write. ``ym_tb_cover_soft`` samples them from the ports of
        the cores and of ym_soft and from the host port.
      - ``cg_soft``
+   * - Encode code
+     - Both graphs crossed with the eight shift sets, Qm 1, 2, 4, 6 and 8, rv
+       0 to 3 crossed with lbrm, for legal encode descriptors
+     - ``cg_enc_code``
+   * - Encode blocks
+     - Filler bits, repetition (E above the positions of Ncb that are not
+       fillers), a selection that wraps at Ncb, a row segment cut at a filler
+       edge and one cut at the wrap, CRC16, CRC24A and CRC24B transport
+       blocks, G not a multiple of 8, a second block that starts inside a
+       byte, an output run across a 1 KB boundary
+     - ``cg_enc_block``
+   * - Encode errors
+     - Every row of the encode errors table (illegal descriptor, descriptor
+       read, payload read, output write and completion write error
+       responses), and the two encode-only illegal fields, ``tb_addr``
+       alignment and B not a multiple of 8 C
+     - ``cg_enc_errors``
+   * - Soft reset of either direction
+     - An encode soft reset while the encode direction reads payload, encodes
+       with no burst open, or writes output or a completion, a decode soft
+       reset in each of these encode phases, and an encode soft reset while
+       the decode direction reads (descriptors, HARQ data or a packet),
+       decodes with no burst open, or writes
+     - ``cg_enc_reset``
+   * - Encode rings
+     - Wrap of each encode ring, encode completion ring full, an encode
+       doorbell while an encode descriptor read is open, 4 payload reads and
+       8 output writes outstanding
+     - ``cg_enc_rings``
 
 Bins not reached
 ~~~~~~~~~~~~~~~~

@@ -72,14 +72,54 @@ if {[tcl::mathfunc::max {*}$heights] > $core_uy - $core_ly} {
   error "ym_harq_macros.tcl: a macro column is taller than the core"
 }
 
+# Pin side of every column at a tested offset from the tracks
+# The pins of the 128-word register files are 24 nm wide and end 24 nm from the
+# macro's M4 supply rails. At most offsets from the M3 and M5 tracks the router
+# drops vias onto the pins and leaves over a thousand spacing faults against
+# the rails. Each column therefore moves right to the next x at which its pin
+# side lies where a column of its orientation was seen to route cleanly: for
+# pins on the left 10 nm past an M3 track and 7 nm past an M5 track, for pins
+# on the right 26 and 23 nm past them.
+set tech [ord::get_db_tech]
+lassign [[$block findTrackGrid [$tech findLayer M3]] getGridPatternX 0] m3_origin m3_count m3_step
+lassign [[$block findTrackGrid [$tech findLayer M5]] getGridPatternX 0] m5_origin m5_count m5_step
+set pin_phase [dict create left {0.010 0.007} right {0.026 0.023}]
+
+proc harq_pin_side {x width side} {
+  return [expr {$side eq "left" ? $x : $x + $width}]
+}
+
+proc harq_on_phase {edge side} {
+  lassign [dict get $::pin_phase $side] m3_phase m5_phase
+  return [expr {($edge - $::m3_origin) % $::m3_step == [ord::microns_to_dbu $m3_phase]
+                && ($edge - $::m5_origin) % $::m5_step == [ord::microns_to_dbu $m5_phase]}]
+}
+
+proc harq_column_x {x width side} {
+  for {set shift 0} {$shift < $::m3_step * $::m5_step} {incr shift} {
+    if {[harq_on_phase [harq_pin_side [expr {$x + $shift}] $width $side] $side]} {
+      return [expr {$x + $shift}]
+    }
+  }
+  error "ym_harq_macros.tcl: no x puts the pins of a $side column at their offset"
+}
+
 # Stack each column from the bottom, centred in the core's height
 set x [expr {$core_lx + $edge_channel}]
 set index 0
 foreach {side names} $columns {
   set orientation [expr {$side eq "left" ? "R0" : "MY"}]
+  set width_dbu [ord::microns_to_dbu [lindex $widths $index]]
+  set x [ord::dbu_to_microns [harq_column_x [ord::microns_to_dbu $x] $width_dbu $side]]
   set y [expr {$core_ly + ($core_uy - $core_ly - [lindex $heights $index]) / 2.0}]
   foreach name $names {
     place_macro -macro_name $name -location [list $x $y] -orientation $orientation
+
+    # Check that the placement kept the offset
+    set box [[$block findInst $name] getBBox]
+    if {![harq_on_phase [harq_pin_side [$box xMin] [$box getDX] $side] $side]} {
+      error "ym_harq_macros.tcl: the pins of $name are off their offset"
+    }
 
     # Start the next macro just above this one, because the placement snaps to
     # the pin tracks and may round down
