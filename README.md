@@ -1,13 +1,17 @@
-# Yuma-LDPC 1.3
+# Yuma-LDPC 1.4
 
-Yuma-LDPC is a 5G NR uplink shared-channel LDPC decoding subsystem in
-SystemVerilog. It takes descriptors from a ring in host memory and the LLRs of
-each transport block from an AXI4-Stream, recovers and HARQ-combines the
+Yuma-LDPC is a 5G NR shared-channel LDPC subsystem in SystemVerilog. In the
+uplink direction it takes descriptors from a ring in host memory and the LLRs
+of each transport block from an AXI4-Stream, recovers and HARQ-combines the
 circular buffer of every code block, decodes it on one of two 384-lane
 layered min-sum decoder cores, checks the code-block and transport-block
 CRCs, and writes the decoded transport block and a completion entry back to
 host memory. On request it also writes the decoder's soft output in the order
-of the LLR packet, for a MIMO detector's next pass.
+of the LLR packet, for a MIMO detector's next pass. In the downlink
+direction it takes encode descriptors from a ring of their own, reads each
+transport block from host memory, attaches its CRCs, encodes every code
+block, rate-matches and interleaves it, and writes the G output bits and an
+encode completion entry back.
 
 ```
  s_axis LLR -> ym_ingress -> ym_rrec (soft buffer) -> ym_harq <-> m_axi HARQ
@@ -21,15 +25,23 @@ of the LLR packet, for a MIMO detector's next pass.
    |  |                               v    (soft-order queue, export   v
    |  |                              ym_out      buffer, rate matcher,
    |  |                                |         Qm interleaver)
- m_axi host <- write arbiter <---------+-------------+
-   ^
+   |  |                                |              |
+   |  |   ym_enc_front -> ym_enc_in -> ym_enc_core -> ym_enc_rm -> ym_enc_out
+   |  |    (encode ring)  (payload,     (info and      (selection,      |
+   |  |        |  ^        CRCs)         codeword       interleaver)    |
+   |  |        |  |                      buffers)                       |
+   v  |        v  |                                                     v
+ host read arbiter (3 sources)          host write arbiter (5 sources, ym_wr_run in each writer)
+   ^                                       |
+   +------------- m_axi host --------------+
  s_axil registers, o_irq
 ```
 
 Each ym_dec holds ym_sched, ym_app, ym_cnu, ym_shift, ym_term and ym_drain.
 ym_out takes decoded blocks from the core at the head of the dispatch-order
 FIFO, and ym_soft takes drains from the core at the head of its soft-order
-queue.
+queue. The two directions share only the register slave, the host master
+and the interrupt.
 
 ## Features
 
@@ -74,15 +86,41 @@ queue.
   and interleaves them back into packet order and writes G bytes per
   transport block at `soft_addr`. A block with `soft_en` never speculates an
   iteration, so its exported state is that of its result. The completion
-  waits for the soft writes and reports soft_err.
+  waits for the soft writes and reports soft_err. The verdict wait that this
+  adds to an iteration is bounded over every reachable pipeline state
+  (T_SOFT_WAIT, 51 cycles).
+- Downlink encoder with its own descriptor and completion rings, registers,
+  interrupt causes, counters and soft reset. Each job reads A / 8 payload
+  bytes from `tb_addr` with up to four bursts outstanding, attaches the
+  CRC24A or CRC16 of the transport block and the CRC24B of each code block,
+  encodes one circulant per cycle through its own shift network with the
+  decoder's base-graph tables (core parity solved from the table shifts,
+  extension rows only as far as the rate matcher reads), selects E bits per
+  block from k0 with filler skipping, wrap at Ncb and repetition, 128
+  positions per cycle, interleaves them by Qm, and writes the G bits as one
+  run from `out_addr`, first bit in the most significant bit of byte 0. An
+  illegal descriptor (the decode checks that apply, an unaligned `tb_addr`,
+  or B not a multiple of 8 C) completes with desc_err and no traffic.
+- Soft reset per direction: each stops only its own fetch (and, for
+  decoding, the stream intake), waits only for its own bursts and resets
+  only its own data path and rings, so a decode ring stalled on a missing
+  packet never holds up encoding, and the reverse. Enable and soft reset of
+  the encode direction sit in `ENC_CONTROL`, apart from `CONTROL`.
+- One shared write-out module (ym_wr_run) behind ym_out, ym_soft and
+  ym_enc_out: every burst is requested only when all its beats are held,
+  bursts are cut at 1 KB and at the run end, at most 8 outstanding. The host
+  write arbiter takes five sources and the host read arbiter three, as
+  arrays with a block mask per source, round robin by whole bursts, with
+  responses and read data routed by ID.
 - Transport-block assembly with CRC24A or CRC16, AXI4 write-out that never
   crosses 4 KB.
 
 The default build has two cores, dual issue and companded HARQ storage. The
 all-out build (`DEC_CORES=1 DUAL_ISSUE=0 HARQ_COMPAND=0`) has one core and
-neither feature. This is release 1.3 (`VERSION` register 0x0001_0003). The interface is
-specified in `doc/interface.rst`, the register header is `sw/ym_regs.h`, and
-the design review table is `doc/design_review.rst`.
+neither feature, and the same encoder. This is release 1.4 (`VERSION`
+register 0x0001_0004). The interface is specified in `doc/interface.rst`,
+the register header is `sw/ym_regs.h`, and the design review table is
+`doc/design_review.rst`.
 
 ## Building and testing
 
