@@ -590,9 +590,11 @@ follows, each with the status of the tests named.
    * - Doorbell during fetch and during soft reset
      - ``DESC_PROD`` writes while descriptor reads are outstanding in
        ``unit-ym_front``, ``top-ring_wrap_doorbell`` and the formal job
-       ``ym_front_order``. Review case DR-14, a write during a soft reset
-       held off until it ends and landing on the cleared indices, in
-       ``unit-ym_front`` and the ``top-srst_*`` cases.
+       ``ym_front_order``. Review case DR-14, an index write during a soft
+       reset of its direction ignored up to the clear and one after it
+       applied to the cleared indices, in ``unit-ym_front`` (with a sweep
+       across the clear cycle for each direction) and the ``top-srst_*``
+       cases.
      - passes
    * - Soft reset with bursts in flight
      - ``top-dr13_srst_cmpl_full``, ``top-dr4_srst_harq_writeback``,
@@ -607,9 +609,10 @@ follows, each with the status of the tests named.
    * - Access in the first cycle after a reset
      - ``top-hard_reset_mid_traffic`` and every other top-level case after
        its first reset, and the first-cycle jobs of ``unit-ym_harq``,
-       ``unit-ym_out`` and ``unit-ym_shift``. After a soft reset, the write
-       offered during the reset in every soft-reset case and in
-       ``unit-ym_front``, taken as soon as the reset ends. In the
+       ``unit-ym_out`` and ``unit-ym_shift``. After a soft reset of either
+       direction, the writes offered back to back across its end in every
+       soft-reset case and in ``unit-ym_front``, the first one after the
+       clear applied. In the
        ``top-srst_*`` cases that write is ``DESC_PROD``, which starts the
        new jobs.
      - passes
@@ -880,8 +883,8 @@ line that no longer matches a missed bin fails the run too.
    * - Bin
      - Reason
    * - ``cg_registers.cp_event.counter_write_meets_step``
-     - The top-level testbench writes no counter. ``unit-ym_front`` writes a
-       counter in the cycle of an increment.
+     - The top-level testbench writes counters only at setup, before any
+       event. ``unit-ym_front`` writes a counter in the cycle of an increment.
    * - ``cg_backpressure.channel_by_cycles.reg_ar_x_many``
      - The register driver offers a read address only after the data of
        its previous read, and the slave holds ARREADY low only while a read
@@ -890,6 +893,20 @@ line that no longer matches a missed bin fails the run too.
      - The cores drain one column per cycle from the first to the last, so
        no top-level case sees a gap. ``unit-ym_soft`` drains with random
        gaps from its own core model.
+   * - ``cg_enc_code.rv_by_lbrm.rv_[12]_x_limited``
+     - No case encodes with limited-buffer rate matching at rv 1 or 2. The
+       encode lbrm case runs rv 0 and rv 3, the pair that the requirements
+       name, and ``cg_enc_block`` covers the wrap at Ncb that rv 3 causes.
+   * - ``cg_enc_reset.cp_phase.dec_reset_enc_read``
+     - The decode soft reset of the concurrent case meets the encode
+       direction while it writes. No case times it into a payload read.
+   * - ``cg_enc_reset.cp_phase.enc_reset_dec_decode``
+     - The encode soft resets meet the decode direction while it reads or
+       writes. No case holds the decode direction between its bursts then.
+   * - ``cg_enc_rings.cp_event.out_writes_8_open``
+     - The encode cases keep at most 3 output writes open, because a burst
+       is issued only when all its beats are staged. No case holds back the
+       write responses long enough for 8.
 
 Bins left out
 ~~~~~~~~~~~~~

@@ -12,12 +12,13 @@ prove: mode prove
 prove: depth 6
 cover: mode cover
 cover: depth 64
-# Build the trace from the witness, because the solver takes many minutes to dump it itself
-cover: vcd_sim on
+# The release is first reached at step 60, so the search starts at step 55
+cover: skip 55
 
 [engines]
 prove: smtbmc bitwuzla
-cover: smtbmc bitwuzla
+# Boolector writes the 60-step cover trace in seconds, where bitwuzla takes many minutes
+cover: smtbmc boolector
 
 [script]
 prove: read_slang --top ym_enc_side_prove -G Z_MAX=16 ym_pkg.sv ym_bg_pkg.sv ym_enc_core_pkg.sv ym_fifo.sv ym_ram_1r1w.sv ym_divider.sv ym_shift.sv ym_sched_rom.sv ym_enc_ibuf.sv ym_enc_cwbuf.sv ym_enc_core_setup.sv ym_enc_core_gen.sv ym_enc_core_dp.sv ym_enc_core_wr.sv ym_enc_core.sv ym_enc_rm_setup.sv ym_enc_ilv.sv ym_enc_rm.sv ym_enc_side_prove.sv
@@ -25,7 +26,7 @@ cover: read_slang --top ym_enc_side_prove -G Z_MAX=16 -G COVER_PATH=1 ym_pkg.sv 
 hierarchy -top ym_enc_side_prove
 proc
 flatten
-# Abstract the data path: circulant shifts, rotations, products, quotients and RAM read data
+# Abstract the data path: circulant shifts, rotations, products, the step remainder and RAM read data
 # become free values. Cutting the shift table first keeps its wide multiplexer out of the model.
 cutpoint w:u_core.u_gen.table_value w:u_core.u_dp.product
 cutpoint t:$mul
