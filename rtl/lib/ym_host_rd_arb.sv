@@ -175,13 +175,22 @@ module ym_host_rd_arb
     logic [AXI_ADDR_W+AXI_LEN_W-1:0] fields;
     assign fields = {i_araddr[k], i_arlen[k]};
 
+    // Keep the previous cycle's request in flops, because the coverage build evaluated $past
+    // and $stable of an element of a source array wrongly
+    logic wait_r;
+    logic block_r;
+    logic [$bits(fields)-1:0] fields_r;
+
+    always_ff @(posedge i_clk) begin
+      wait_r <= i_rst_n && i_arvalid[k] && !o_arready[k];
+      block_r <= i_block[k];
+      fields_r <= fields;
+    end
+
     // A source keeps its request until it is taken, unless it was blocked
     a_req_stable :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_arvalid[k] && !o_arready[k] |=> $past(
-        i_block[k]
-    ) || (i_arvalid[k] && $stable(
-        fields
-    )));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wait_r |-> block_r || (i_arvalid[k] && fields == fields_r));
     a_held_kept :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ar_held[k] |-> i_arvalid[k]);
     a_new_grant_unblocked :

@@ -250,13 +250,22 @@ module ym_host_wr_arb
     // Copy the request out of its array, because the linter cannot take $stable of an element
     assign req = {i_awaddr[k], i_awlen[k]};
 
+    // Keep the previous cycle's request in flops, because the coverage build evaluated $past
+    // and $stable of an element of a source array wrongly
+    logic wait_r;
+    logic block_r;
+    logic [$bits(req)-1:0] req_r;
+
+    always_ff @(posedge i_clk) begin
+      wait_r <= i_rst_n && i_awvalid[k] && !o_awready[k];
+      block_r <= i_block[k];
+      req_r <= req;
+    end
+
     // A request is withdrawn only after a cycle in which its source was blocked
     a_req_stable :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_awvalid[k] && !o_awready[k] |=> $past(
-        i_block[k]
-    ) || (i_awvalid[k] && $stable(
-        req
-    )));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wait_r |-> block_r || (i_awvalid[k] && req == req_r));
     a_no_grant_blocked :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_block[k] |-> !o_awready[k]);
 
