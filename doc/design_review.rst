@@ -311,7 +311,9 @@ test name is a result of ``make test`` unless another target is named.
      - High
      - Every source of the host write arbiter asks for a burst only when it
        holds every beat of it. The export unit stages 16 beats and the
-       partial beat at a block boundary. An assertion per source checks
+       partial beat at a block boundary (32 beats since the write-out is one
+       shared module with a registered stage-room flag). An assertion per
+       source checks
        that a granted burst's data never pauses before its last beat.
      - ``top-soft_dr25_backpressure`` and its all-out run, ``unit-ym_lib``
      - yes, passes
@@ -378,7 +380,7 @@ test name is a result of ``make test`` unless another target is named.
      - ``top-enc_illegal`` (both checks), legal sizes from the TS 38.214
        formula with C from 1 to many in ``pytest
        dv/model/tests/test_encoder.py`` and ``top-enc_fillers_many_blocks``
-     - PENDING
+     - yes, passes
    * - DR-31
      - A decode packet is lost, and software soft-resets to clear the head
        descriptor while four encode jobs are in flight. With one soft reset
@@ -394,7 +396,7 @@ test name is a result of ``make test`` unless another target is named.
      - ``top-enc_srst_read``, ``top-enc_srst_encode``,
        ``top-enc_srst_write`` and ``top-dec_srst_with_enc``, each in both
        builds
-     - PENDING
+     - yes, passes
    * - DR-32
      - E = 25,344 with Qm 8 gives rows of 3,168 positions, 24.75 segments,
        so the rate matcher needs 25 segment cycles per row and 200 per
@@ -403,7 +405,7 @@ test name is a result of ``make test`` unless another target is named.
      - Segment cycles are counted row by row in every budget. The 352-cycle
        budget still holds.
      - ``top-enc_throughput_all_ext`` measures cycles per block
-     - PENDING
+     - yes, passes
    * - DR-33
      - The decode driver reads ``CONTROL``, the encode driver sets its
        enable, and the decode driver writes its old value back, so the
@@ -412,4 +414,4 @@ test name is a result of ``make test`` unless another target is named.
      - The encode enable and soft reset bits sit in ``ENC_CONTROL`` of
        their own.
      - ``top-enc_control_cross``
-     - PENDING
+     - yes, passes

@@ -125,7 +125,9 @@ the register header is `sw/ym_regs.h`, and the design review table is
 ## Building and testing
 
 The test command is `make ci`. `.ci/run` installs the Python packages of
-`dv/requirements.txt` and calls it. The commands of the synthesis, layout,
+`dv/requirements.txt` and calls it. `make ci` runs every part below under one
+job server of `nproc` slots, longest jobs first, and fails when any part
+fails. The commands of the synthesis, layout,
 simulation and equivalence tools are in `tools/` (see `tools/README.rst`).
 
 | Target | What it runs | In `make ci` |
@@ -133,7 +135,7 @@ simulation and equivalence tools are in `tools/` (see `tools/README.rst`).
 | `make lint` | Verible formatting of every SystemVerilog file, Verilator `-Wall` and slang on the default and the all-out build | yes |
 | `make elab` | structural elaboration of the default and the all-out build: no latch, loop, undriven or multiply driven net, and no read that can pass the end of an array | yes |
 | `make formal` | SymbiYosys proofs at `Z_MAX` 16 (`formal/README.rst`) | yes |
-| `make mutants` | the 50 planted faults of `dv/mutants/mutants.tsv`, each against its test | yes |
+| `make mutants` | the 65 planted faults of `dv/mutants/mutants.tsv`, each against its test, and the equivalence job of each mutant listed in `dv/mutants/equivalent.tsv` | yes |
 | `make test` | reference-model tests, unit testbenches, and every top-level case of `dv/tests/cases/` against the reference model from a random start state, in the default build (`top-<case>`) and in the all-out build (`top-allout-<case>`), and two all-out cases built by Verilator (`vlt-allout-<case>`) | yes |
 | `make coverage` | line and branch coverage of the RTL and the test plan's cover points in Verilator over the top-level cases, default and all-out build | yes |
 | `make model` | Murphi models of the HARQ buffer protocol (needs the `rumur` package) | no |
@@ -154,18 +156,22 @@ simulation and equivalence tools are in `tools/` (see `tools/README.rst`).
 | Throughput condition with `budget_en` and a distant deadline, two cores and one core | same as without, at most 352 and 704 | 322 and 504 | `make test` (`top-throughput_budget`, `top-allout-throughput_budget`) |
 | Throughput condition with `soft_en` in APP mode, two cores and one core | at most 352 and 704 | 322 and 557 | `make test` (`top-throughput_soft`, `top-allout-throughput_soft`) |
 | Drain of a `soft_en` block from the grant to its last column, Zc 384, 208 and 2 (66, 44 and 50 columns) | at most the columns plus 9 | 75, 53 and 59, both schedules | `make test` (`unit-ym_dec`, `unit-ym_dec_dual`) |
-| Iteration of a `soft_en` block with early termination, which waits for the verdict | at most T_iter + T_SOFT_WAIT (56) | at most 51 cycles above T_iter; the gap from an iteration's last circulant to the next one's first is 57 at most (42 on average), against 10 for a plain block | `make test` (`unit-ym_dec`) |
+| Iteration of a `soft_en` block with early termination, which waits for the verdict | at most T_iter + T_SOFT_WAIT (51, the generator's bound over every reachable state) | at most 51 cycles above T_iter, reached by the worst case (BG1 core rows alone, single issue); 47 with dual issue | `make test` (`unit-ym_dec`, `unit-ym_dec_dual`, `model` for the bound) |
 | Export buffer time per block, throughput condition | about 25 + 152 | 189 (3 to the first column in the unit testbench, 25 columns, 153 runs, 8 pipeline) | `make test` (`unit-ym_soft`) |
 | Completion latency of `soft_en` jobs against the specification's bound | never above | at most 455 of 1,031 cycles (`soft_cores_mixed`), 325 of 1,810 (`throughput_soft`) | `make test` (`top-soft_*`) |
 | Overload, 32 one-block transport blocks of one slot, about 1.5 times the time to the deadline at `max_iter` 12 | no deadline_miss, some blocks stopped, late with the budget off | 0 misses, 20 of 32 stopped in both builds; the last job late with the budget off | `make test` (`top-budget_overload_one_block`, `top-budget_overload_off`) |
 | Overload, five two-block transport blocks in one slot | no deadline_miss, some blocks stopped | 0 misses, 6 stopped (two cores) and 5 (one core) | `make test` (`top-budget_overload_multi`) |
+| Encode throughput: BG1, Zc 384, back-to-back 8-block transport blocks, E 9600, Qm 8, rv0, 120-cycle latency | at most 128 cycles per code block | 94 | `make test` (`top-enc_throughput`) |
+| Encode with every extension row, E = Ncb = 25,344, Qm 8 | at most 352 cycles per code block | 267 | `make test` (`top-enc_throughput_all_ext`) |
+| Both directions at once: decode throughput condition with two cores and encode throughput condition | at most 352 and 128 | 322 and 94 | `make test` (`top-enc_dec_throughput`) |
+| One-block encode job, producer-index write to completion, 120-cycle latency | (no target) | 854 cycles | `make test` (`top-enc_latency`) |
 | Early start: TLAST-to-completion latency saved by one pre-iteration, slow stream, BG1 Zc 256 | at least one iteration (309 cycles) | 353 cycles (585 against 232) | `make test` (`top-early_start_latency`) |
 | Early start: same, BG2 Zc 176 | at least one iteration (219 cycles) | 263 cycles (441 against 178) | `make test` (`top-early_start_latency`) |
-| Top-level cases against the reference model, both builds | all pass | 97 cases, 193 runs (one case runs in the two-core build only) and 2 Verilator runs of the all-out build; every run passed | `make test` |
-| Planted faults caught | 50, at most 2 waived | 48 killed, 2 waived | `make mutants` |
+| Top-level cases against the reference model, both builds | all pass | 130 cases, 233 runs (27 encoder cases and one two-core case run in the default build only) and 2 Verilator runs of the all-out build; every run passed | `make test` |
+| Planted faults caught | 65, at most 2 waived | 62 killed, 1 proved equivalent, 2 waived | `make mutants` |
 | Line and branch coverage of the RTL, default build and all-out build | 90% each in each build | 98.3% lines, 95.9% branches; all-out 96.6% lines, 93.3% branches | `make coverage` |
 | Cover points of the test plan, over both builds | every bin hit or listed with a reason | 358 of 361 hit, 3 listed, 9 left out as unreachable | `make coverage` |
-| Formal properties at `Z_MAX` 16 | 7 | 7 proved by k-induction | `make formal` |
+| Formal properties at `Z_MAX` 16 | 9 | 9 proved by k-induction, among them every accepted encode descriptor completing exactly once and in order, and the encoder core never writing a codeword side that the rate matcher reads | `make formal` |
 | HARQ protocol models | no error | no error | `make model` |
 | HARQ combine rate at 120-cycle latency | about 158 cycles per block (budget) | 182.4 | `make test` (`unit-ym_harq`) |
 | Soft-buffer fill and drain, E 9600 | about 310 cycles per block (budget) | 325 | `make test` (`unit-ym_ingress`) |
@@ -187,18 +193,11 @@ release before the second core, whose model and HARQ unit are unchanged.
 
 - The whole ym_top is neither synthesized at `Z_MAX` 384 nor laid out at
   `Z_MAX` 96 in one piece: its units are, one at a time, from the same
-  constraints (`syn/README.rst`). A path across a unit boundary is timed
-  against two port budgets of a fifth of the period each, which does not hold
-  for the drain's path from ym_drain through ym_cnu into ym_app's read
-  selection (1.1 ns inside ym_cnu alone). The glue of ym_dec (14
-  assignments, the channel-read selection among them) is in no laid-out
-  block and is checked only by the netlist tests of ym_top. The synthesis of
-  the whole two-core ym_top at `Z_MAX` 96 for the netlist tests estimates
-  the clock met by 9 ps, and its timing report, which leaves fan-outs
-  unbuffered, misses by 417 ps in the write unit of ym_soft, where a queue
-  count drives a select of about 260 loads ahead of an adder. ym_soft alone
-  meets at `Z_MAX` 384 (+474.1 ps) and in its layout at `Z_MAX` 96
-  (+578.3 ps).
+  constraints (`syn/README.rst`). One whole decoder core (ym_dec with its
+  glue and the drain's path through ym_cnu into ym_app) is synthesized at
+  `Z_MAX` 384 and meets by +80.8 ps (estimate +23 ps), but it is not laid
+  out in one piece. The whole two-core ym_top at `Z_MAX` 96 with the
+  encoder is synthesized for the netlist tests (see Results).
 - BG2 at Zc 2, 3, 5, 9 and 13 is not run through the subsystem: with a
   transport-block size that is a nonzero multiple of 8, as the descriptor
   requires, no BG2 block selects these sizes. They are left out of the
@@ -227,13 +226,11 @@ release before the second core, whose model and HARQ unit are unchanged.
   and drain 325, against the architecture's budget lines of about 158 and
   310. The two-core target of 352 cycles per block is still met, with a
   margin of 30 cycles.
-- The output unit's write buffer holds 64 beats, about three and a half
-  blocks at Zc 384, and under a long host write hold it accepted five blocks
-  ahead of their writes, where the architecture's storage table plans two
-  code blocks in SRAM macros. Nothing is lost, because the decoders wait.
 - With one core, nothing checks the dispatch order in ym_out, because there
   is only one source.
-- Two mutants are waived as unobservable at the ports (`dv/mutants/waivers.tsv`).
+- Two mutants are waived as unobservable at the ports (`dv/mutants/waivers.tsv`),
+  and one (M62) is proved equivalent by an equivalence job that `make
+  mutants` runs (`dv/mutants/equivalent.tsv`).
 - Coverage counts no branch that ends in `return` (a Verilator limit), so
   the saturation branches of scaling, accumulation and the CNU are only
   seen through the tests. The Verilator runs start from all zeros, not from
@@ -271,10 +268,10 @@ release before the second core, whose model and HARQ unit are unchanged.
   tables.
 - T_TAIL_SOFT includes the drain, as the architecture asks, although a
   block's end time never waits for it, so a `soft_en` block under the budget
-  can stop up to 75 cycles earlier than it needs to. T_SOFT_WAIT (56) is 5
-  cycles above the longest verdict wait measured (an iteration that ends on
-  a core row, followed by the 22-column CRC); no longer wait is known, but
-  none is proved impossible.
+  can stop up to 75 cycles earlier than it needs to. T_SOFT_WAIT (51) is
+  proved over the reachable states of the generator's cycle model of the
+  pipeline, and the model is checked against the decoder testbench's
+  measured waits, not against the RTL itself.
 - A drain waits for its block's channel-buffer side to be complete, also
   when it drains no extension column, so a block that passed in a
   pre-iteration holds its core until its load ends.
@@ -293,8 +290,42 @@ release before the second core, whose model and HARQ unit are unchanged.
 - The table modules of ym_sched are checked at netlist level only for the
   dual-issue build that is laid out, and keeping them apart costs about
   2,200 cells (16 percent) of the block.
-- The write side of ym_soft (`ym_soft_wr`) repeats the structure of
-  ym_out's (`ym_out_wr`): the W register file with its strobes, the order of
-  write responses and the outcome records, about 150 lines in several runs.
-  The two are not yet one shared module, so a fix in one must be made in the
-  other too.
+- The encoder's rate matcher and interleaver (ym_enc_rm, ym_enc_rm_setup,
+  ym_enc_ilv) repeat the structure of ym_soft's (ym_soft_match,
+  ym_soft_ilv) at bit width instead of byte width, in several runs of 30 to
+  40 lines. They are not one parameterized module, so a fix in one must be
+  checked in the other.
+- The encoder sustains 94 cycles per code block in the throughput
+  condition, set by its two codeword sides: the rate matcher takes the
+  second side for its setup while it still walks the first. A third side
+  would bring it to about 81 (estimated, not built).
+- With heavy repetition (E / Qm at least the non-filler length of the
+  circular buffer) the rate matcher's setup runs the sequential divider,
+  about 24 cycles more per block, and no case measures that rate.
+- The information buffer keeps two full copies for its two read ports,
+  12 register-file macros of 49,152 bits for 16,896 bits of content.
+- ym_enc_front, ym_enc_cmpl and ym_host_rd_arb have no unit testbench. They
+  are checked by the top-level cases, their assertions and the formal job
+  of the encode ring.
+- The descriptor fetches of both directions are not blocked by a soft
+  reset at the read arbiter, because a blocked request that the fetch
+  already counts would hold that soft reset off for ever. A descriptor read
+  decided just before a quiesce can therefore appear in its first cycle,
+  and its data is discarded (the specification states this).
+- The read arbiter passes the chosen source's address to the host port
+  without a register, so a lone request costs no cycle. The path is timed in
+  the arbiter's layout (+1,296 ps) but runs through the source's unit too.
+- The reference model's base graphs come from py3gpp's own table files, so a
+  fault in them would pass both the model and the independent reference.
+  py3gpp 0.6.0's nrLDPCEncode picks the wrong BG2 shift set for Zc up to 64
+  and its row encoder is wrong at BG1 Zc 104, and nrRateMatchLDPC takes
+  neither Nl above 1 nor a limited buffer, so the model's check uses the
+  nearest internal functions there (`dv/model/README.rst`).
+- The encode soft-reset cases post every job again after the reset and do
+  not compare `ENC_PERF_BLOCKS` or the encode fetch list exactly, and
+  `enc_srst_encode` relies on a fixed delay to place the reset between the
+  reads and the writes. The decode completion latency bound ignores encode
+  traffic on the host master, and held in `enc_dec_throughput`.
+- Five encoder cover bins are listed in the test plan with their reasons
+  (limited-buffer rv 1 and 2, a decode reset during an encode read, an
+  encode reset during decoding, eight encode output writes open).
