@@ -169,25 +169,26 @@ simulation and equivalence tools are in `tools/` (see `tools/README.rst`).
 | Early start: same, BG2 Zc 176 | at least one iteration (219 cycles) | 263 cycles (441 against 178) | `make test` (`top-early_start_latency`) |
 | Top-level cases against the reference model, both builds | all pass | 130 cases, 233 runs (27 encoder cases and one two-core case run in the default build only) and 2 Verilator runs of the all-out build; every run passed | `make test` |
 | Planted faults caught | 65, at most 2 waived | 62 killed, 1 proved equivalent, 2 waived | `make mutants` |
-| Line and branch coverage of the RTL, default build and all-out build | 90% each in each build | 98.3% lines, 95.9% branches; all-out 96.6% lines, 93.3% branches | `make coverage` |
-| Cover points of the test plan, over both builds | every bin hit or listed with a reason | 358 of 361 hit, 3 listed, 9 left out as unreachable | `make coverage` |
+| Line and branch coverage of the RTL, default build and all-out build | 90% each in each build | not measured for release 1.4 yet (release 1.3: 98.3% lines, 95.9% branches; all-out 96.6% lines, 93.3% branches) | `make coverage` |
+| Cover points of the test plan, over both builds | every bin hit or listed with a reason | not measured for release 1.4 yet; five encoder bins are listed with their reasons (release 1.3: 358 of 361 hit, 3 listed, 9 left out as unreachable) | `make coverage` |
 | Formal properties at `Z_MAX` 16 | 9 | 9 proved by k-induction, among them every accepted encode descriptor completing exactly once and in order, and the encoder core never writing a codeword side that the rate matcher reads | `make formal` |
 | HARQ protocol models | no error | no error | `make model` |
 | HARQ combine rate at 120-cycle latency | about 158 cycles per block (budget) | 182.4 | `make test` (`unit-ym_harq`) |
 | Soft-buffer fill and drain, E 9600 | about 310 cycles per block (budget) | 325 | `make test` (`unit-ym_ingress`) |
 | Error rate against double-precision layered BP at BLER 10%, BG1 Zc 384 rate 0.50, normalized min-sum (the mode for BG1) | at most 0.3 dB | 0.255 dB (offset 2: 0.185 dB) | `make bler` |
 | Error rate, BG2 Zc 64 rate 0.32, offset min-sum 2 (the mode for low-rate BG2) | at most 0.3 dB | 0.254 dB (normalized: 0.317 dB, a miss) | `make bler` |
-| Full-size synthesis, every unit at `Z_MAX` 384, worst setup slack at the slow corner | not negative | +126.1 ps (ym_app) to +1,326.4 ps, every unit met; every unit changed since its last run synthesized again (ym_sched, ym_cnu, ym_app, the new ym_drain and ym_soft, ym_front, ym_rrec, ym_chbuf, ym_host_wr_arb) | `make synth` |
-| Layout at `Z_MAX` 96: routed, no DRC, no negative setup (WC) or hold (BC) slack, equivalent | every block | 14 of 14 blocks pass; ym_sched is proved with its tables as black boxes and each table checked at every address; every block changed since its last run laid out again | `make pnr PNR_BLOCKS=<block>` |
-| Reset of the two-core `Z_MAX` 96 netlist from X: every valid, ready, last and interrupt output known | pass | pass | `make resetx` |
-| `smoke_bg1` on the two-core `Z_MAX` 96 netlist, from a random start state and from X | pass | pass, pass | `make gls`, `make gls GLS_START=x` |
+| Full-size synthesis, every unit at `Z_MAX` 384, worst setup slack at the slow corner | not negative | +80.8 ps (the whole ym_dec) to +1,218.6 ps, every unit met; the encoder's units +161.0 ps (ym_enc_front), +539.3 (ym_enc_in), +533.7 (ym_enc_core), +889.4 (ym_enc_rm), +1,082.8 (ym_enc_out), the arbiters +1,048.9 (read) and +1,218.6 (write, five sources), and the changed ym_out +745.0, ym_soft +603.8, ym_front +427.0, ym_harq +271.3 | `make synth` |
+| Layout at `Z_MAX` 96: routed, no DRC, no negative setup (WC) or hold (BC) slack, equivalent | every block | every block passes except ym_enc_core, which routes with no DRC and +1,133.1 / +13.5 ps but whose equivalence proof failed (a known issue); the new ym_enc_front, ym_enc_in, ym_enc_rm, ym_enc_out and ym_host_rd_arb and the changed ym_out, ym_soft, ym_host_wr_arb, ym_front and ym_harq laid out again and pass (`syn/README.rst`) | `make pnr PNR_BLOCKS=<block>` |
+| Reset of the two-core `Z_MAX` 96 netlist with the encoder from X: every valid, ready, last and interrupt output known | pass | pass | `make resetx` |
+| `enc_smoke` and `smoke_bg1` on the two-core `Z_MAX` 96 netlist with the encoder, from a random start state, and from X | pass | pass, pass from a random start state; the runs from X were not repeated on this netlist (they passed on the netlist of release 1.3) | `make gls GLS_CASE=enc_smoke`, `make gls`, `make gls GLS_START=x` |
 
 The per-unit synthesis and layout figures are in `syn/README.rst`. The error
 rate runs, their frame counts and the split of the loss into the algorithm's
 part and the fixed-point part are in `dv/bler/README.rst`. The figures of
-`make mutants`, `make coverage` and `make formal` come from runs of the
-present design, and the figures of `make bler` and `make model` from the
-release before the second core, whose model and HARQ unit are unchanged.
+`make mutants` and `make formal` come from runs of the present design, those
+of `make coverage` from release 1.3, and those of `make bler` and `make
+model` from the release before the second core, whose model and HARQ unit
+are unchanged.
 
 ## Known issues
 
@@ -198,6 +199,24 @@ release before the second core, whose model and HARQ unit are unchanged.
   `Z_MAX` 384 and meets by +80.8 ps (estimate +23 ps), but it is not laid
   out in one piece. The whole two-core ym_top at `Z_MAX` 96 with the
   encoder is synthesized for the netlist tests (see Results).
+- `make coverage` has not been run to its end on release 1.4, so its figures
+  in Results are those of release 1.3. The encoder's units, the new cases
+  and the new cover group are in it, and the encoder's cover bins that the
+  cases do not reach are listed in the test plan.
+- The layout of ym_enc_core at `Z_MAX` 96 routes with no DRC and meets
+  setup (+1,133.1 ps) and hold (+13.5 ps), but the equivalence proof of its
+  routed netlist against the RTL ended failed after 52 minutes, on the first
+  attempt. It is not yet known whether a real difference or the size of the
+  proof (89,311 cells with the shift network and the four codeword banks)
+  is the cause. The netlist tests of the whole top run an encode job on the
+  synthesized netlist and pass.
+- The whole two-core ym_top at `Z_MAX` 96 with the encoder is synthesized
+  for the netlist tests, but its timing report was not read again after the
+  HARQ combine path (-248.5 ps before) was taken off the handshake by
+  registering the current column and looking ahead to the next one. That
+  path now meets in ym_harq alone (+271.3 ps at `Z_MAX` 384, +899.1 ps in its
+  layout). The path of ym_soft's write unit that missed by 417 ps meets
+  (+528.3 ps in the whole top, read before the HARQ change).
 - BG2 at Zc 2, 3, 5, 9 and 13 is not run through the subsystem: with a
   transport-block size that is a nonzero multiple of 8, as the descriptor
   requires, no BG2 block selects these sizes. They are left out of the
