@@ -167,7 +167,7 @@ simulation and equivalence tools are in `tools/` (see `tools/README.rst`).
 | One-block encode job, producer-index write to completion, 120-cycle latency | (no target) | 854 cycles | `make test` (`top-enc_latency`) |
 | Early start: TLAST-to-completion latency saved by one pre-iteration, slow stream, BG1 Zc 256 | at least one iteration (309 cycles) | 353 cycles (585 against 232) | `make test` (`top-early_start_latency`) |
 | Early start: same, BG2 Zc 176 | at least one iteration (219 cycles) | 263 cycles (441 against 178) | `make test` (`top-early_start_latency`) |
-| Top-level cases against the reference model, both builds | all pass | 130 cases, 233 runs (27 encoder cases and one two-core case run in the default build only) and 2 Verilator runs of the all-out build; every run passed | `make test` |
+| Top-level cases against the reference model, both builds | all pass | 130 cases, 251 runs (8 encoder cases and one two-core case run in the default build only) and 2 Verilator runs of the all-out build; every run passed | `make test` |
 | Planted faults caught | 65, at most 2 waived | 62 killed, 1 proved equivalent, 2 waived | `make mutants` |
 | Line and branch coverage of the RTL, default build and all-out build | 90% each in each build | not measured for release 1.4 yet (release 1.3: 98.3% lines, 95.9% branches; all-out 96.6% lines, 93.3% branches) | `make coverage` |
 | Cover points of the test plan, over both builds | every bin hit or listed with a reason | not measured for release 1.4 yet; five encoder bins are listed with their reasons (release 1.3: 358 of 361 hit, 3 listed, 9 left out as unreachable) | `make coverage` |
