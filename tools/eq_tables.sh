@@ -4,6 +4,7 @@
 # table of the synthesized and the routed netlist against its RTL at every
 # address in Poppy
 # Usage: eq_tables.sh TOP "PARAMS" "TABLES" FILELIST SYNTH_NETLIST ROUTED_NETLIST "LIBS" "CELL_MODELS" DIR BUDGET_S THREADS
+#        ["TABLE_PARAMS"]
 set -uo pipefail
 top=$1
 params=$2
@@ -16,6 +17,7 @@ cell_models=$8
 dir=$9
 budget=${10}
 threads=${11}
+table_extra=${12:-}
 root=$(pwd)
 
 rm -rf "$dir"
@@ -37,6 +39,10 @@ done
 boxes=""
 for table in $tables; do
   boxes="$boxes --blackbox $table"
+done
+# Read the libraries too, so that the macros of the block are boxes
+for lib in $libs; do
+  boxes="$boxes --lib $lib"
 done
 echo "eq_tables: reference of $top with $tables as black boxes"
 # shellcheck disable=SC2086
@@ -87,9 +93,9 @@ for stage in synth routed; do
       continue
     fi
 
-    # Give the testbench those block parameters that it declares
+    # Give the testbench those block and table parameters that it declares
     table_params=""
-    for param in $params; do
+    for param in $params $table_extra; do
       grep -qE "parameter[^=]*\b${param%%=*}\b" "$bench" && table_params="$table_params -G $param"
     done
     { printf '%s\n' $cell_models; grep '_pkg\.sv$' <<< "$sources"; echo "$rtl"; realpath "$netlist"; echo "$bench"; } \

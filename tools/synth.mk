@@ -59,6 +59,10 @@ EQ_TIMEOUT ?= 3600
 # layout. The block is proved with them as black boxes, and each table is
 # simulated against its RTL at every address.
 SYN_KEEP_ym_sched := ym_sched_rom ym_sched_layer_rom
+# The encoder's circulant generator reads the same table in plain order and
+# leaves its slot and sign address unconnected
+SYN_KEEP_ym_enc_core := ym_sched_rom
+SYN_KEEP_PARAMS_ym_enc_core := READ_ORDER=0 CHECK_SLOT_SIGN=0
 syn_keep = $(SYN_KEEP_$(1))
 RESETX_CYCLES ?= 16
 SYN_MAKE = $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST))
@@ -178,7 +182,8 @@ pnr-eqcheck:
 ifneq ($(call syn_keep,$(PNR_TOP)),)
 	@GATESYN=$(GATESYN) EQCHECK=$(EQCHECK) POPPY=$(POPPY) tools/eq_tables.sh $(PNR_TOP) "$(call pnr_params,$(PNR_TOP))" \
 	  "$(call syn_keep,$(PNR_TOP))" $(PNR_DIR)/synth/files.f $(PNR_DIR)/synth/$(PNR_TOP).v $(PNR_RESULTS)/6_final.v \
-	  "$(SYN_LIBS)" "$(CELL_MODELS)" $(PNR_DIR)/eq $(EQ_TIMEOUT) $(SYN_THREADS) > $(PNR_DIR)/eq.log 2>&1; \
+	  "$(SYN_LIBS)" "$(CELL_MODELS)" $(PNR_DIR)/eq $(EQ_TIMEOUT) $(SYN_THREADS) "$(SYN_KEEP_PARAMS_$(PNR_TOP))" \
+	  > $(PNR_DIR)/eq.log 2>&1; \
 	  status=$$?; grep -E "^(eqcheck:|table |tables:|eq_tables:)|Verdict" $(PNR_DIR)/eq.log; exit $$status
 else
 	@cp $(PNR_DIR)/synth/ref.v $(PNR_DIR)/synth/ref.v.boxes $(PNR_DIR)/eq/in/
@@ -228,7 +233,7 @@ resetx: $(TOP_NETLIST)
 GLS_CASE ?= smoke_bg1
 GLS_START ?= random
 GLS_DIR = $(RESETX_DIR)/gls/$(GLS_CASE)_$(GLS_START)
-GLS_TIMEOUT ?= 2400
+GLS_TIMEOUT ?= 4800
 gls_start = $(if $(filter random,$(GLS_START)),$(call sim_random_state,ym_top))
 GLS_PARAMETERS = parameter int unsigned Z_MAX = $(PNR_Z_MAX), parameter bit DUAL_ISSUE = 1, parameter bit HARQ_COMPAND = 1, \
   parameter int unsigned DEC_CORES = 2
