@@ -47,6 +47,7 @@ export MACRO_PLACEMENT_TCL = $(MACRO_PLACEMENT_TCL_$(DESIGN_NAME))
 # Keep the module hierarchy of the netlist in a block whose tables synthesis
 # keeps apart, so that the routed netlist still holds them as modules
 OPENROAD_HIERARCHICAL_ym_sched = 1
+OPENROAD_HIERARCHICAL_ym_enc_core = 1
 export OPENROAD_HIERARCHICAL = $(or $(OPENROAD_HIERARCHICAL_$(DESIGN_NAME)),0)
 
 # Spread the pins of the wide buses over two layers in each direction and

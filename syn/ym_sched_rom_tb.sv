@@ -4,7 +4,9 @@ module ym_sched_rom_tb
   import ym_pkg::*;
   import ym_bg_pkg::*;
 #(
-  parameter int unsigned SIGN_DEPTH = 274
+  parameter int unsigned SIGN_DEPTH = 274,
+  parameter bit READ_ORDER = 1'b1,
+  parameter bit CHECK_SLOT_SIGN = 1'b1
 );
 
   localparam int unsigned SIGN_AW = $clog2(SIGN_DEPTH);
@@ -28,7 +30,8 @@ module ym_sched_rom_tb
   logic [SIGN_AW-1:0] net_sign_addr;
 
   ym_sched_rom #(
-    .SIGN_DEPTH(SIGN_DEPTH)
+    .SIGN_DEPTH(SIGN_DEPTH),
+    .READ_ORDER(READ_ORDER)
   ) u_rtl (
     .i_bg2(bg2),
     .i_ils(ils),
@@ -59,8 +62,13 @@ module ym_sched_rom_tb
   logic [TABLE_OUT_W-1:0] rtl_word;
   logic [TABLE_OUT_W-1:0] net_word;
 
-  assign rtl_word = {rtl_slot, rtl_col, rtl_shift, rtl_kdeg, rtl_sign_addr};
-  assign net_word = {net_slot, net_col, net_shift, net_kdeg, net_sign_addr};
+  // Leave out the slot and sign address where the block leaves them unconnected, because
+  // layout then removes the logic behind them
+  localparam logic [TABLE_OUT_W-1:0] CHECKED = CHECK_SLOT_SIGN ? '1 :
+      {{SLOT_W{1'b0}}, {(COL_W + ZC_W + DEG_W) {1'b1}}, {SIGN_AW{1'b0}}};
+
+  assign rtl_word = {rtl_slot, rtl_col, rtl_shift, rtl_kdeg, rtl_sign_addr} & CHECKED;
+  assign net_word = {net_slot, net_col, net_shift, net_kdeg, net_sign_addr} & CHECKED;
 
   initial begin
     int unsigned checked;
