@@ -174,6 +174,48 @@ the design.
        and a descriptor error in line, an output write error, a soft reset
        with writes in flight, a reset in mid-traffic and random jobs.
      - passes
+   * - ``unit-ym_soft``
+     - Soft-output export against a model of two decoder cores that drain
+       out of order: soft-order queue full, column packing, rate matching
+       and interleaving for every Qm, staged runs under random write
+       backpressure and response latency, error responses, and a soft
+       reset after a given number of written beats with a job in the first
+       cycle after it.
+     - passes
+   * - ``unit-ym_budget``, ``unit-ym_budget_one``
+     - The iteration budget against a cycle-level reference of the reserve
+       rule: dispatches into few slots with collisions, every slot, soft
+       reset clears, TIME loads near the wrap, the largest counts and
+       units, and a hard reset in mid-traffic, in both core counts.
+     - passes
+   * - ``unit-ym_enc_in``
+     - Payload reads with random latency and error responses, TB CRC of
+       both kinds, segmentation with CRC24B and fillers, the information
+       columns of every block against the model, and a soft reset and a
+       hard reset in mid-job with an access in the first cycle after each.
+     - passes
+   * - ``unit-ym_enc_core``
+     - Codeword words of every block against the model for both graphs and
+       every set, back-to-back blocks with the cycles per block between
+       handovers, side release by a rate-matcher model, and a soft reset at
+       every delay of a range in mid-encode.
+     - passes
+   * - ``unit-ym_enc_rm``
+     - Rate matcher and output unit together: every output byte of the run
+       against the model for every Qm, rv, lbrm, fillers and E above Ncb,
+       random write backpressure and response latency, and a soft reset
+       with the next job in its first cycle.
+     - passes
+   * - ``unit-ym_host_rd_arb``
+     - The host read arbiter in its default build and with four sources of
+       other IDs, against a cycle-level reference of round robin by burst:
+       a lone source reaches the master in the cycle it asks, sources
+       asking together get equal shares, a stalled request stays on the
+       master while its source is blocked, a blocked source gets no grant,
+       read beats are routed by RID in order per source with IDs
+       interleaved beat by beat, beats of an unknown ID are taken and
+       dropped, and resets with reads in flight.
+     - passes
    * - ``unit-tb_models``
      - The testbench's memory, register and stream models without the
        design: random bursts with strobes, backpressure, injected error
@@ -186,7 +228,10 @@ Top-level directed tests
 
 Every top-level test also checks the completion entries, the HARQ buffers
 and the register values that the model lists at its end, and that no
-completion is written before the TLAST of its job's packet.
+completion is written before the TLAST of its job's packet. At setup, each
+test writes the three descriptor-ring registers back to back while BREADY
+stays low for 8 cycles, so that the register slave holds the second write
+and stalls the third on AW and W, and then reads every ring register back.
 
 .. list-table::
    :header-rows: 1

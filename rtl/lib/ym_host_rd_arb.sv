@@ -165,8 +165,6 @@ module ym_host_rd_arb
   ));
   a_one_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant));
-  a_rid_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_m_axi_host_rvalid |-> r_match != '0);
   a_quiet_in_reset :
   assert property (@(posedge i_clk)
     !i_rst_n ##1 !i_rst_n |-> !o_m_axi_host_arvalid && !o_m_axi_host_rready && o_arready == '0);
