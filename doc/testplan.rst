@@ -938,10 +938,6 @@ line that no longer matches a missed bin fails the run too.
      - The cores drain one column per cycle from the first to the last, so
        no top-level case sees a gap. ``unit-ym_soft`` drains with random
        gaps from its own core model.
-   * - ``cg_enc_code.rv_by_lbrm.rv_[12]_x_limited``
-     - No case encodes with limited-buffer rate matching at rv 1 or 2. The
-       encode lbrm case runs rv 0 and rv 3, the pair that the requirements
-       name, and ``cg_enc_block`` covers the wrap at Ncb that rv 3 causes.
    * - ``cg_enc_reset.cp_phase.dec_reset_enc_read``
      - The decode soft reset of the concurrent case meets the encode
        direction while it writes. No case times it into a payload read.

@@ -729,7 +729,7 @@ module ym_tb
       seed = int'(value);
     end
     perf_mode = case_flag("perf");
-    perf_target_check = !case_flag("perf_no_target");
+    perf_target_check = !case_flag("no_perf_target");
     early_start_first = 0;
     early_start_mode = case_value("early_start", early_start_first);
     latency_mode = case_flag("latency") || early_start_mode;
@@ -935,9 +935,8 @@ module ym_tb
     expect_reg(REG_BUILD, {10'b0, 2'(DEC_CORES), 2'b0, HARQ_COMPAND, DUAL_ISSUE, 6'b0, 10'(Z_MAX)},
                32'h0033_03FF, "BUILD");
     check_budget_registers();
-    u_regs.write_ok(REG_DESC_BASE_LO, desc_base[31:0]);
-    u_regs.write_ok(REG_DESC_BASE_HI, desc_base[63:32]);
-    u_regs.write_ok(REG_DESC_SIZE, desc_size);
+    u_regs.write3_held_b('{REG_DESC_BASE_LO, REG_DESC_BASE_HI, REG_DESC_SIZE},
+                         '{desc_base[31:0], desc_base[63:32], desc_size}, 8);
     u_regs.write_ok(REG_CMPL_BASE_LO, cmpl_base[31:0]);
     u_regs.write_ok(REG_CMPL_BASE_HI, cmpl_base[63:32]);
     u_regs.write_read_together(REG_CMPL_SIZE, cmpl_size, REG_DESC_BASE_LO, data);

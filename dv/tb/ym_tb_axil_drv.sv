@@ -157,6 +157,59 @@ module ym_tb_axil_drv
     read_busy = 0;
   endtask
 
+  // Three writes offered back to back while BREADY stays low for hold cycles after the first
+  // address is taken. The slave holds the second write and must stall the third on AW and W until
+  // the first response is taken; each write must still land once, in order, with OKAY.
+  task automatic write3_held_b(input logic [AXIL_ADDR_W-1:0] addr[3], input logic [AXIL_DATA_W-1:0] data[3],
+                               input int unsigned hold);
+    int unsigned answered;
+    longint unsigned first_cycle;
+    while (write_busy) @(posedge i_clk);
+    write_busy = 1;
+    first_cycle = 0;
+    @(posedge i_clk);
+    fork
+      begin
+        for (int i = 0; i < 3; i++) begin
+          o_awvalid <= 1'b1;
+          o_awaddr <= addr[i];
+          do @(posedge i_clk); while (i_awready !== 1'b1);
+          last_aw_cycle = cycle;
+          if (i == 0) first_cycle = cycle;
+        end
+        o_awvalid <= 1'b0;
+      end
+      begin
+        for (int i = 0; i < 3; i++) begin
+          o_wvalid <= 1'b1;
+          o_wdata <= data[i];
+          o_wstrb <= '1;
+          do @(posedge i_clk); while (i_wready !== 1'b1);
+          last_w_cycle = cycle;
+        end
+        o_wvalid <= 1'b0;
+      end
+      begin
+        answered = 0;
+        while (first_cycle == 0 || cycle < first_cycle + hold) @(posedge i_clk);
+        o_bready <= 1'b1;
+        while (answered < 3) begin
+          @(posedge i_clk);
+          if (i_bvalid === 1'b1) begin
+            if (i_bresp !== AXI_RESP_OKAY)
+              note_error($sformatf(
+                         "register write %h of a held triple got response %0d", addr[answered], i_bresp));
+            answered++;
+            last_b_cycle = cycle;
+          end
+        end
+        o_bready <= 1'b0;
+      end
+    join
+    writes += 3;
+    write_busy = 0;
+  endtask
+
   // Checked variants
   task automatic write_ok(input logic [AXIL_ADDR_W-1:0] addr, input logic [AXIL_DATA_W-1:0] data);
     logic [1:0] resp;
