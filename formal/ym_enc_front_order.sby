@@ -18,7 +18,7 @@ prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-read_slang --top ym_enc_front_order -G Z_MAX=16 ym_pkg.sv ym_fifo.sv ym_divider.sv ym_derive.sv ym_desc_fetch.sv ym_cb_gen.sv ym_srst.sv ym_enc_cmpl.sv ym_enc_front.sv ym_enc_front_order.sv
+read_slang --top ym_enc_front_order -G Z_MAX=16 ym_pkg.sv ym_fifo.sv ym_ring_wr.sv ym_divider.sv ym_derive.sv ym_desc_fetch.sv ym_cb_gen.sv ym_srst.sv ym_enc_cmpl.sv ym_enc_front.sv ym_enc_front_order.sv
 prep -top ym_enc_front_order
 flatten
 # Abstract the derivation arithmetic: quotients and products become free values
@@ -29,6 +29,7 @@ opt_clean
 [files]
 rtl/ym_pkg.sv
 rtl/lib/ym_fifo.sv
+rtl/lib/ym_ring_wr.sv
 rtl/front/ym_divider.sv
 rtl/front/ym_derive.sv
 rtl/front/ym_desc_fetch.sv

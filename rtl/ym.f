@@ -7,6 +7,7 @@ rtl/lib/ym_ram_1rw.sv
 rtl/lib/ym_host_wr_arb.sv
 rtl/lib/ym_host_rd_arb.sv
 rtl/lib/ym_wr_run.sv
+rtl/lib/ym_ring_wr.sv
 rtl/front/ym_regs.sv
 rtl/front/ym_srst.sv
 rtl/front/ym_divider.sv

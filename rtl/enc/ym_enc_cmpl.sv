@@ -53,12 +53,8 @@ module ym_enc_cmpl
   output logic [TB_CNT_W-1:0] o_tb_count
 );
 
-  localparam int unsigned WRITE_CNT_W = $clog2(MAX_WRITES + 1);
   localparam int unsigned FLAG_W = 3;
-  localparam int unsigned INDEX_W = 16;
-  localparam int unsigned ENTRY_LSB = $clog2(ENC_CMPL_BYTES);
-  localparam int unsigned HIGH_LSB = ENTRY_LSB + INDEX_W;
-  localparam int unsigned HIGH_W = AXI_ADDR_W - HIGH_LSB;
+  localparam int unsigned WRITE_CNT_W = $clog2(MAX_WRITES + 1);
 
   typedef struct packed {
     logic [TAG_W-1:0] tag;
@@ -66,12 +62,6 @@ module ym_enc_cmpl
     logic [CB_IDX_W-1:0] num_cb;
     logic desc_err;
   } info_t;
-
-  // Advance a ring index with wrap at the ring size
-  function automatic logic [15:0] ring_next(input logic [15:0] index, input logic [16:0] size);
-    if (17'(index) + 17'd1 >= size) return '0;
-    return index + 16'd1;
-  endfunction
 
   logic up_r;
 
@@ -92,27 +82,18 @@ module ym_enc_cmpl
   logic out_fifo_ready;
   logic done_pop;
 
-  logic [15:0] prod_r;
-  logic [15:0] iidx_r;
-  logic [WRITE_CNT_W-1:0] writes_r;
-  logic awvalid_r;
-  logic [AXI_ADDR_W-1:0] awaddr_r;
-  logic wvalid_r;
-  logic [AXI_DATA_W-1:0] wdata_r;
   logic head_ready;
   logic issue;
   logic response;
-  logic [15:0] iidx_next;
-  logic [HIGH_W-1:0] base_high_inc_r;
-  logic [INDEX_W:0] entry_low;
-  logic [AXI_ADDR_W-1:0] entry_addr;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Write count that the proof probes by name
+  logic [WRITE_CNT_W-1:0] writes_r;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [7:0] status;
   logic [AXI_DATA_W-1:0] entry;
 
   logic [FLAG_W-1:0] issued_flags;
   logic [FLAG_W-1:0] posted_flags;
-  logic flags_ready;
-  logic flags_valid;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -180,34 +161,13 @@ module ym_enc_cmpl
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign o_in_done_ready = up_r && in_fifo_ready;
-  assign o_out_done_ready = up_r && out_fifo_ready;
+  assign o_in_done_ready = up_r && !i_srst_clear && in_fifo_ready;
+  assign o_out_done_ready = up_r && !i_srst_clear && out_fifo_ready;
 
   // Decide whether the head transport block can be written
-  assign iidx_next = ring_next(iidx_r, i_cmpl_size);
   assign head_ready = info_valid && (info.desc_err || (in_valid && out_valid));
-  assign issue = up_r && head_ready && !i_srst_quiesce && !awvalid_r && !wvalid_r
-              && (32'(writes_r) < MAX_WRITES) && (iidx_next != i_cmpl_cons);
   assign info_pop = issue;
   assign done_pop = issue && !info.desc_err;
-  assign response = i_cmpl_bvalid && o_cmpl_bready;
-
-  // Increment the upper base bits a cycle ahead
-  // The entry address takes these bits when the index add carries out of the low
-  // bits, to keep a 64-bit carry chain out of the issue cycle. The sum lags the
-  // base by one cycle, which is safe because the base changes only while the ring
-  // is idle and two register writes are at least two cycles apart.
-  always_ff @(posedge i_clk) begin
-    base_high_inc_r <= i_cmpl_base[AXI_ADDR_W-1:HIGH_LSB] + 1'b1;
-  end
-
-  // Add the index to the low base bits and select the upper bits by the carry
-  assign entry_low = {1'b0, i_cmpl_base[HIGH_LSB-1:ENTRY_LSB]} + {1'b0, iidx_r};
-  assign entry_addr = {
-    entry_low[INDEX_W] ? base_high_inc_r : i_cmpl_base[AXI_ADDR_W-1:HIGH_LSB],
-    entry_low[INDEX_W-1:0],
-    i_cmpl_base[ENTRY_LSB-1:0]
-  };
 
   // Form the entry
   always_comb begin
@@ -222,114 +182,68 @@ module ym_enc_cmpl
     entry[8*ENC_CMPL_COOKIE_BYTE+:64] = info.cookie;
   end
 
-  // Hand each entry to the arbiter as one beat and count the responses
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_srst_clear) begin
-      prod_r <= '0;
-      iidx_r <= '0;
-      writes_r <= '0;
-      awvalid_r <= 1'b0;
-      wvalid_r <= 1'b0;
-    end else begin
-      if (issue) iidx_r <= iidx_next;
-
-      if (issue) awvalid_r <= 1'b1;
-      else if (i_cmpl_awready) awvalid_r <= 1'b0;
-
-      if (issue) wvalid_r <= 1'b1;
-      else if (i_cmpl_wready) wvalid_r <= 1'b0;
-
-      if (issue && !response) writes_r <= writes_r + 1'b1;
-      else if (response && !issue) writes_r <= writes_r - 1'b1;
-
-      if (response) prod_r <= ring_next(prod_r, i_cmpl_size);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (issue) begin
-      awaddr_r <= entry_addr;
-      wdata_r <= entry;
-    end
-  end
-
   // Hold the error flags of each issued entry until ENC_CMPL_PROD passes it
   assign issued_flags = {status[ECST_OUT_ERR], status[ECST_READ_ERR], status[ECST_DESC_ERR]};
 
+  // Hand each entry to the ring as one beat in its issue cycle. The next entry waits until
+  // the beat is taken, because the beat queue holds one.
   /* verilator lint_off PINCONNECTEMPTY */
-  // The write count already bounds this queue, so its occupancy is not needed
-  ym_fifo #(
-    .WIDTH(FLAG_W),
-    .DEPTH(MAX_WRITES)
-  ) u_flags_fifo (
+  ym_ring_wr #(
+    .ENTRY_BYTES(ENC_CMPL_BYTES),
+    .MAX_WRITES(MAX_WRITES),
+    .FLAG_W(FLAG_W)
+  ) u_ring_wr (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_clr(i_srst_clear),
-    .i_valid(issue),
-    .o_ready(flags_ready),
-    .i_data(issued_flags),
-    .o_valid(flags_valid),
-    .i_ready(response),
-    .o_data(posted_flags),
-    .o_count()
+    .i_srst_quiesce(i_srst_quiesce),
+    .i_srst_clear(i_srst_clear),
+    .i_base(i_cmpl_base),
+    .i_size(i_cmpl_size),
+    .i_cons(i_cmpl_cons),
+    .o_prod(o_cmpl_prod),
+    .i_entry_valid(head_ready),
+    .i_fill_busy(o_cmpl_wvalid),
+    .o_issue(issue),
+    .i_flags(issued_flags),
+    .o_next_index(),
+    .o_writes(writes_r),
+    .i_beat_valid(issue),
+    .i_beat_data(entry),
+    .i_beat_last(1'b1),
+    .o_beat_count(),
+    .o_awvalid(o_cmpl_awvalid),
+    .i_awready(i_cmpl_awready),
+    .o_awaddr(o_cmpl_awaddr),
+    .o_awlen(o_cmpl_awlen),
+    .o_wvalid(o_cmpl_wvalid),
+    .i_wready(i_cmpl_wready),
+    .o_wdata(o_cmpl_wdata),
+    .o_wstrb(o_cmpl_wstrb),
+    .o_wlast(o_cmpl_wlast),
+    .i_bvalid(i_cmpl_bvalid),
+    .o_bready(o_cmpl_bready),
+    .i_bresp(i_cmpl_bresp),
+    .o_done(response),
+    .o_write_err(o_write_err_event),
+    .o_flags(posted_flags),
+    .o_idle(o_idle)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign o_cmpl_awvalid = awvalid_r;
-  assign o_cmpl_awaddr = awaddr_r;
-  assign o_cmpl_awlen = '0;
-  assign o_cmpl_wvalid = wvalid_r;
-  assign o_cmpl_wdata = wdata_r;
-  assign o_cmpl_wstrb = '1;
-  assign o_cmpl_wlast = 1'b1;
-  assign o_cmpl_bready = up_r;
-  assign o_cmpl_prod = prod_r;
-
   // Report events in the cycle ENC_CMPL_PROD advances
   assign o_done_event = response;
-  assign o_write_err_event = response && (i_cmpl_bresp != AXI_RESP_OKAY);
   assign o_desc_err_event = response && posted_flags[0];
   assign o_read_err_event = response && posted_flags[1];
   assign o_out_err_event = response && posted_flags[2];
-
-  // An entry whose address the arbiter has not taken when the soft reset starts is never
-  // written, so it does not hold the quiesce phase
-  assign o_idle = (!awvalid_r && !wvalid_r && (writes_r == '0))
-               || (i_srst_quiesce && awvalid_r && (writes_r == WRITE_CNT_W'(1)));
   assign o_tb_count = info_count;
 
 `ifndef SYNTHESIS
-  logic [AXI_ADDR_W-1:0] full_addr;
-  assign full_addr = i_cmpl_base + AXI_ADDR_W'({iidx_r, ENTRY_LSB'(0)});
-
-  a_aw_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cmpl_awvalid && !i_cmpl_awready |=> $past(
-      i_srst_clear
-  ) || (o_cmpl_awvalid && $stable(
-      o_cmpl_awaddr
-  )));
-  a_w_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cmpl_wvalid && !i_cmpl_wready |=> $past(
-      i_srst_clear
-  ) || (o_cmpl_wvalid && $stable(
-      o_cmpl_wdata
-  )));
-  a_ring_not_full :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> iidx_next != i_cmpl_cons);
-  a_entry_addr :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> entry_addr == full_addr);
-  a_no_stray_response :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) response |-> writes_r != '0 && flags_valid);
-  a_flags_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> flags_ready);
   a_reports_fit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_in_done_valid |-> in_fifo_ready) and (i_out_done_valid |-> out_fifo_ready));
   a_tags_match :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     done_pop |-> in_done.tag == info.tag && out_done.tag == info.tag);
-  a_no_write_in_quiesce :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> !i_srst_quiesce);
   a_quiet_in_reset :
   assert property (@(posedge i_clk)
     !i_rst_n ##1 !i_rst_n |-> !o_cmpl_awvalid && !o_cmpl_wvalid && !o_cmpl_bready

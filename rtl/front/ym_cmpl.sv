@@ -70,17 +70,13 @@ module ym_cmpl
   localparam int unsigned STATUS_WORDS = 4;
   localparam int unsigned RAM_DEPTH = SLOTS * STATUS_WORDS;
   localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH);
-  localparam int unsigned WRITE_CNT_W = $clog2(MAX_WRITES + 1);
   localparam int unsigned W_DEPTH = CMPL_BEATS;
   localparam int unsigned W_CNT_W = $clog2(W_DEPTH + 1);
   localparam int unsigned HEADER_W = 8 * (CMPL_END_TIME_BYTE + TIME_W / 8);
   localparam int unsigned STOP_BIT = 8 * (CMPL_STOP_BYTE - (CMPL_BEATS - 1) * AXI_STRB_W);
   localparam int unsigned FLAG_W = 5;
   localparam int unsigned DONE_W = $bits(ym_tb_done_t);
-  localparam int unsigned INDEX_W = 16;
-  localparam int unsigned ENTRY_LSB = $clog2(CMPL_BYTES);
-  localparam int unsigned HIGH_LSB = ENTRY_LSB + INDEX_W;
-  localparam int unsigned HIGH_W = AXI_ADDR_W - HIGH_LSB;
+  localparam int unsigned WRITE_CNT_W = $clog2(MAX_WRITES + 1);
 
   typedef struct packed {
     logic soft_en;
@@ -95,12 +91,6 @@ module ym_cmpl
     BEAT_HEADER,
     BEAT_STATUS
   } beat_kind_t;
-
-  // Advance a ring index with wrap at the ring size
-  function automatic logic [15:0] ring_next(input logic [15:0] index, input logic [16:0] size);
-    if (17'(index) + 17'd1 >= size) return '0;
-    return index + 16'd1;
-  endfunction
 
   logic up_r;
 
@@ -146,18 +136,15 @@ module ym_cmpl
   logic status_flush;
 
   // Write issue state
-  logic [15:0] prod_r;
-  logic [15:0] iidx_r;
-  logic [WRITE_CNT_W-1:0] writes_r;
-  logic awvalid_r;
-  logic [AXI_ADDR_W-1:0] awaddr_r;
   logic head_ready;
   logic issue;
   logic response;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Ring state that the proofs and cover points probe by name
   logic [15:0] iidx_next;
-  logic [HIGH_W-1:0] base_high_inc_r;
-  logic [INDEX_W:0] entry_low;
-  logic [AXI_ADDR_W-1:0] entry_addr;
+  logic [WRITE_CNT_W-1:0] writes_r;
+  logic awvalid_r;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [7:0] flags;
   logic [HEADER_W-1:0] header;
 
@@ -177,14 +164,10 @@ module ym_cmpl
   beat_kind_t gen_kind;
   logic [AXI_DATA_W-1:0] ram_rdata;
   logic [AXI_DATA_W-1:0] gen_data;
-  logic w_fifo_ready;
   logic [W_CNT_W-1:0] w_fifo_count;
-  logic [AXI_DATA_W:0] w_fifo_out;
 
   logic [FLAG_W-1:0] issued_flags;
   logic [FLAG_W-1:0] posted_flags;
-  logic flags_ready;
-  logic flags_valid;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -286,13 +269,13 @@ module ym_cmpl
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign o_ing_done_ready = up_r && ing_fifo_ready;
-  assign o_harq_done_ready = up_r && harq_fifo_ready;
-  assign o_out_done_ready = up_r && out_fifo_ready;
-  assign o_soft_done_ready = up_r && soft_fifo_ready;
+  assign o_ing_done_ready = up_r && !i_srst_clear && ing_fifo_ready;
+  assign o_harq_done_ready = up_r && !i_srst_clear && harq_fifo_ready;
+  assign o_out_done_ready = up_r && !i_srst_clear && out_fifo_ready;
+  assign o_soft_done_ready = up_r && !i_srst_clear && soft_fifo_ready;
 
   // Collect block status bytes into 64-byte words of the current slot
-  assign o_cb_status_ready = up_r && !slot_full_r[wslot_r];
+  assign o_cb_status_ready = up_r && !i_srst_clear && !slot_full_r[wslot_r];
   assign status_take = i_cb_status_valid && o_cb_status_ready;
   assign status_byte = {i_cb_status.crc_ok, i_cb_status.iters};
   assign status_flush = (i_cb_status.cb_idx[5:0] == 6'd63) || i_cb_status.cb_last;
@@ -358,30 +341,9 @@ module ym_cmpl
   );
 
   // Decide whether the head transport block can be written
-  assign iidx_next = ring_next(iidx_r, i_cmpl_size);
   assign head_ready = info_valid && ing_valid && harq_valid && out_valid
                    && (!info.soft_en || soft_valid) && (info.desc_err || slot_full_r[rslot_r]);
-  assign issue = up_r && head_ready && !i_srst_quiesce && !awvalid_r && !job_busy_r && !gen_valid_r
-              && (32'(writes_r) < MAX_WRITES) && (iidx_next != i_cmpl_cons);
   assign info_pop = issue;
-  assign response = i_cmpl_bvalid && o_cmpl_bready;
-
-  // Increment the upper base bits a cycle ahead
-  // The entry address takes these bits when the index add carries out of the low
-  // bits, to keep a 64-bit carry chain out of the issue cycle. The sum lags the
-  // base by one cycle, which is safe because the base changes only while the ring
-  // is idle and two register writes are at least two cycles apart.
-  always_ff @(posedge i_clk) begin
-    base_high_inc_r <= i_cmpl_base[AXI_ADDR_W-1:HIGH_LSB] + 1'b1;
-  end
-
-  // Add the index to the low base bits and select the upper bits by the carry
-  assign entry_low = {1'b0, i_cmpl_base[HIGH_LSB-1:ENTRY_LSB]} + {1'b0, iidx_r};
-  assign entry_addr = {
-    entry_low[INDEX_W] ? base_high_inc_r : i_cmpl_base[AXI_ADDR_W-1:HIGH_LSB],
-    entry_low[INDEX_W-1:0],
-    i_cmpl_base[ENTRY_LSB-1:0]
-  };
 
   // Form the first beat of the entry
   always_comb begin
@@ -405,30 +367,12 @@ module ym_cmpl
     header[8*CMPL_END_TIME_BYTE+:TIME_W] = info.desc_err ? '0 : end_time_r[rslot_r];
   end
 
-  // Issue addresses and count responses. The address is requested only once the last beat
-  // of the entry is queued, so a granted burst never waits for its data.
+  // Step to the next status slot at each entry that uses one
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_srst_clear) begin
-      prod_r <= '0;
-      iidx_r <= '0;
-      writes_r <= '0;
-      awvalid_r <= 1'b0;
-      awaddr_r <= '0;
       rslot_r <= 1'b0;
-    end else begin
-      if (issue) begin
-        awaddr_r <= entry_addr;
-        iidx_r <= iidx_next;
-        if (!info.desc_err) rslot_r <= !rslot_r;
-      end
-
-      if (gen_valid_r && gen_last_r) awvalid_r <= 1'b1;
-      else if (i_cmpl_awready) awvalid_r <= 1'b0;
-
-      if (issue && !response) writes_r <= writes_r + 1'b1;
-      else if (response && !issue) writes_r <= writes_r - 1'b1;
-
-      if (response) prod_r <= ring_next(prod_r, i_cmpl_size);
+    end else if (issue && !info.desc_err) begin
+      rslot_r <= !rslot_r;
     end
   end
 
@@ -441,25 +385,6 @@ module ym_cmpl
     !info.desc_err && harq_done.err,
     !info.desc_err && (out_done.err || (info.soft_en && soft_done.err))
   };
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  // The write count already bounds this queue, so its occupancy is not needed
-  ym_fifo #(
-    .WIDTH(FLAG_W),
-    .DEPTH(MAX_WRITES)
-  ) u_flags_fifo (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_clr(i_srst_clear),
-    .i_valid(issue),
-    .o_ready(flags_ready),
-    .i_data(issued_flags),
-    .o_valid(flags_valid),
-    .i_ready(response),
-    .o_data(posted_flags),
-    .o_count()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // Walk the four beats of the entry, reading status words one cycle ahead
   assign gen_step = job_busy_r && (32'(w_fifo_count) + 32'(gen_valid_r) < W_DEPTH);
@@ -525,75 +450,62 @@ module ym_cmpl
     gen_data[STOP_BIT+:MAX_CB] = gen_data[STOP_BIT+:MAX_CB] | gen_stop_r;
   end
 
-  ym_fifo #(
-    .WIDTH(AXI_DATA_W + 1),
-    .DEPTH(W_DEPTH)
-  ) u_w_fifo (
+  // Write the entry into the ring
+  ym_ring_wr #(
+    .ENTRY_BYTES(CMPL_BYTES),
+    .MAX_WRITES(MAX_WRITES),
+    .FLAG_W(FLAG_W),
+    .CLEAR_ADDR(1'b1)
+  ) u_ring_wr (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
-    .i_clr(i_srst_clear),
-    .i_valid(gen_valid_r),
-    .o_ready(w_fifo_ready),
-    .i_data({gen_last_r, gen_data}),
-    .o_valid(o_cmpl_wvalid),
-    .i_ready(i_cmpl_wready),
-    .o_data(w_fifo_out),
-    .o_count(w_fifo_count)
+    .i_srst_quiesce(i_srst_quiesce),
+    .i_srst_clear(i_srst_clear),
+    .i_base(i_cmpl_base),
+    .i_size(i_cmpl_size),
+    .i_cons(i_cmpl_cons),
+    .o_prod(o_cmpl_prod),
+    .i_entry_valid(head_ready),
+    .i_fill_busy(job_busy_r || gen_valid_r),
+    .o_issue(issue),
+    .i_flags(issued_flags),
+    .o_next_index(iidx_next),
+    .o_writes(writes_r),
+    .i_beat_valid(gen_valid_r),
+    .i_beat_data(gen_data),
+    .i_beat_last(gen_last_r),
+    .o_beat_count(w_fifo_count),
+    .o_awvalid(o_cmpl_awvalid),
+    .i_awready(i_cmpl_awready),
+    .o_awaddr(o_cmpl_awaddr),
+    .o_awlen(o_cmpl_awlen),
+    .o_wvalid(o_cmpl_wvalid),
+    .i_wready(i_cmpl_wready),
+    .o_wdata(o_cmpl_wdata),
+    .o_wstrb(o_cmpl_wstrb),
+    .o_wlast(o_cmpl_wlast),
+    .i_bvalid(i_cmpl_bvalid),
+    .o_bready(o_cmpl_bready),
+    .i_bresp(i_cmpl_bresp),
+    .o_done(response),
+    .o_write_err(o_write_err_event),
+    .o_flags(posted_flags),
+    .o_idle(o_idle)
   );
 
-  assign o_cmpl_wdata = w_fifo_out[AXI_DATA_W-1:0];
-  assign o_cmpl_wlast = w_fifo_out[AXI_DATA_W];
-  assign o_cmpl_wstrb = '1;
-  assign o_cmpl_awvalid = awvalid_r;
-  assign o_cmpl_awaddr = awaddr_r;
-  assign o_cmpl_awlen = AXI_LEN_W'(CMPL_BEATS - 1);
-  assign o_cmpl_bready = up_r;
+  assign awvalid_r = o_cmpl_awvalid;
 
-  assign o_cmpl_prod = prod_r;
   // Report events in the cycle CMPL_PROD advances
   assign o_done_event = response;
-  assign o_write_err_event = response && (i_cmpl_bresp != AXI_RESP_OKAY);
   assign o_desc_err_event = response && posted_flags[3];
   assign o_len_err_event = response && posted_flags[2];
   assign o_harq_err_event = response && posted_flags[1];
   assign o_out_err_event = response && posted_flags[0];
   assign o_deadline_event = response && posted_flags[4];
   assign o_budget_stop_event = status_take && i_cb_status.budget_stop;
-  // An entry whose address the arbiter has not taken when the soft reset starts is never
-  // written, so its address and beats do not hold the quiesce phase
-  assign o_idle = (!awvalid_r && !job_busy_r && !gen_valid_r && !o_cmpl_wvalid && (writes_r == '0))
-               || (i_srst_quiesce && awvalid_r && (writes_r == WRITE_CNT_W'(1)));
   assign o_tb_count = info_count;
 
 `ifndef SYNTHESIS
-  logic [AXI_ADDR_W-1:0] full_addr;
-  assign full_addr = i_cmpl_base + AXI_ADDR_W'({iidx_r, ENTRY_LSB'(0)});
-
-  a_aw_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_cmpl_awvalid && !i_cmpl_awready |=> o_cmpl_awvalid && $stable(
-      o_cmpl_awaddr
-  ));
-  a_w_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cmpl_wvalid && !i_cmpl_wready |=> $past(
-      i_srst_clear
-  ) || (o_cmpl_wvalid && $stable(
-      o_cmpl_wdata
-  ) && $stable(
-      o_cmpl_wlast
-  )));
-  a_ring_not_full :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> ring_next(
-      iidx_r, i_cmpl_size
-  ) != i_cmpl_cons);
-  a_entry_addr :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> entry_addr == full_addr);
-  a_w_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) gen_valid_r |-> w_fifo_ready);
-  a_no_stray_response :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) response |-> writes_r != '0 && flags_valid);
-  a_flags_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> flags_ready);
   a_reports_fit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_ing_done_valid |-> ing_fifo_ready) and (i_harq_done_valid |-> harq_fifo_ready)
@@ -610,8 +522,6 @@ module ym_cmpl
   a_status_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     issue && !info.desc_err |-> slot_count_r[rslot_r] == info.num_cb);
-  a_no_write_in_quiesce :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> !i_srst_quiesce);
 `endif
 
 endmodule

@@ -1,5 +1,6 @@
 rtl/ym_pkg.sv
 rtl/lib/ym_fifo.sv
+rtl/lib/ym_ring_wr.sv
 rtl/lib/ym_ram_1r1w.sv
 rtl/lib/macros/fakeregfile_32x46.sv
 rtl/lib/macros/fakeregfile_64x64.sv
