@@ -1571,9 +1571,12 @@ be in progress at once, each on its own course. A soft reset proceeds in
 two phases.
 
 During the quiesce phase the direction's descriptor fetch stops and no new
-burst with one of its IDs is issued. A descriptor read that the fetch
-decided before the quiesce began can still appear on the bus during it,
-and it is served like an outstanding one. Every outstanding burst of the
+burst with one of its IDs is issued. A burst that a unit decided before
+the quiesce began can still appear on the bus during it, and it is served
+like an outstanding one. Such a burst is either a descriptor read of the
+fetch or a burst whose address is offered in the first cycle of the
+quiesce, which is also the cycle in which the B response of the write that
+started the soft reset is offered. Every outstanding burst of the
 direction finishes: read data is accepted and discarded, write bursts
 complete (their data is already held) and their responses are accepted.
 Counters and interrupt causes are updated for these responses as usual.

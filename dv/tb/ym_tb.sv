@@ -596,7 +596,9 @@ module ym_tb
     if (srst_watch && srst_first_ready == '1 && o_s_axis_llr_tready) srst_first_ready <= cycle;
   end
 
-  // Address offers that start a new burst of the decode direction while its soft reset is watched
+  // Address offers that start a new burst of the decode direction while its soft reset is watched.
+  // An offer in the first quiesce cycle, which is also the cycle of the B response, was decided
+  // before the reset and is allowed.
   logic [3:0] master_pending_q;
   longint unsigned srst_burst_cycles[$];
 
@@ -1443,7 +1445,7 @@ module ym_tb
     srst_watch = 0;
     u_enc.check_stream(last_busy_ar, first_idle_ar, "decode");
     foreach (srst_burst_cycles[i]) begin
-      if (srst_burst_cycles[i] <= last_busy_ar)
+      if (srst_burst_cycles[i] > u_regs.stream_answered[0] && srst_burst_cycles[i] <= last_busy_ar)
         note_error($sformatf(
                    "new burst offered on a master in cycle %0d, during the soft reset", srst_burst_cycles[i]
                    ));
