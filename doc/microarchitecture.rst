@@ -420,7 +420,10 @@ desc_err or both reports have arrived, the ring has room and fewer than 4
 completion writes are outstanding. Room is counted from the issue index. An
 entry written but not yet answered therefore already occupies its slot.
 ``ENC_CMPL_PROD`` advances, and the events fire, at each write response. The
-error flags of each entry wait in a FIFO until then.
+error flags of each entry wait in a FIFO until then. This ring write is the
+library module ym_ring_wr, which the decode completion writer ym_cmpl uses
+as well with its 4-beat entries. Both writers keep their report inputs from
+taking a report in the cycle of their direction's clear.
 
 Payload input
 ~~~~~~~~~~~~~
@@ -702,6 +705,11 @@ ym_host_wr_arb      SOURCES, SOURCE_IDS; i_block, AW, W and B of each source as
 ym_host_rd_arb      SOURCES, SOURCE_IDS; i_block, AR of each source as arrays,
                     o_rvalid, i_rready and o_ar_held per source, the host read
                     address channel and RID. See Host master.
+ym_ring_wr          ENTRY_BYTES, MAX_WRITES, FLAG_W, CLEAR_ADDR; i_srst_quiesce,
+                    i_srst_clear, the ring registers, the head entry with its
+                    error flags, the beats, AW, W and B toward the arbiter, the
+                    response with the entry's flags, o_idle. Writes completion
+                    ring entries (see Downlink encoder, Front end).
 ym_wr_run           STAGE_DEPTH, BEATS_W, HAS_CHECK; i_srst_quiesce, i_clr,
                     o_axi_idle, the run record, the beats, the check result, AW, W
                     and B toward the arbiter, the outcome. See Shared write-out.

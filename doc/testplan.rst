@@ -206,6 +206,17 @@ the design.
        random write backpressure and response latency, and a soft reset
        with the next job in its first cycle.
      - passes
+   * - ``unit-ym_enc_front``
+     - The encode front end with its completion writer against the model's
+       derivation: descriptor fetch with random latency and ring wrap,
+       every legality check reachable at ``Z_MAX`` 384 giving a desc_err
+       completion and no job, reserved and decode-only fields ignored,
+       the block records of every legal job, completion entries in order
+       after both reports in either order, a full completion ring,
+       completion write errors, a descriptor read error that halts the
+       ring, and encode soft resets and a hard reset with reads and writes
+       outstanding and reports offered in the clear cycle.
+     - passes
    * - ``unit-ym_host_rd_arb``
      - The host read arbiter in its default build and with four sources of
        other IDs, against a cycle-level reference of round robin by burst:
@@ -662,6 +673,171 @@ follows, each with the status of the tests named.
        new jobs.
      - passes
 
+Encoder
+~~~~~~~
+
+Every encode case also compares each byte of the output runs and each encode
+completion entry with the model, whose bits for every legal job equal
+py3gpp's, checks the reset values and write rules of the encode registers at
+setup, and checks at the end that every fetched job that no soft reset cut
+has completed and that the encode counters agree with the completions. At
+the host port, every burst of an encode ID must have the address, length and
+strobes of its place in its job's run, which is cut at every 1 KB boundary,
+no more than 4 payload reads and 8 output writes may be outstanding, and a
+completion may be written only after its job's payload reads and last output
+write response have ended and only into a free entry of its ring.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 60 15
+
+   * - Test
+     - What it checks
+     - Status
+   * - ``top-enc_smoke``
+     - Two small encode jobs, one per graph, and no decode jobs.
+     - passes
+   * - ``top-enc_sets_bg1``, ``top-enc_sets_bg2``
+     - Each of the eight shift sets in both graphs at Zc 64 to 120, with
+       every Qm and rv, BG2 at Kb 8 to 10, and the shift 105 of set 6 at
+       Zc 104 in BG1. Default build only.
+     - passes
+   * - ``top-enc_zc_2_15_208_384``
+     - Lifting sizes 2, 15, 208 and 384 in BG1, and 15, 208 and 384 in BG2,
+       where no descriptor selects Zc 2.
+     - passes
+   * - ``top-enc_single_crc16``, ``top-enc_single_crc24``
+     - One code block with the CRC16 of A up to 3824 in both graphs, A 8
+       among them, and with the CRC24A of A above 3824, one payload being
+       all ones.
+     - passes
+   * - ``top-enc_fillers_many_blocks``
+     - Filler bits in every block of segmented transport blocks of both
+       graphs with unequal E, and whole filler columns at Kb 6.
+     - passes
+   * - ``top-enc_qm_all``
+     - Qm 1, 2, 4, 6 and 8, Nl 1 to 4, and partial last segments.
+     - passes
+   * - ``top-enc_rv_all``
+     - rv 0 to 3 in both graphs, one job with k0 inside the filler range.
+     - passes
+   * - ``top-enc_lbrm_rv3``, ``top-enc_lbrm_rv12``
+     - Limited-buffer Ncb in both graphs. rv0 and rv3, where rv3 wraps at
+       Ncb into the kernel, also with Nl 2 and with repetition. rv 1 and 2
+       with Ncb off the Zc grid, k0 within one segment of Ncb, and Ncb
+       inside, at the end of and below the filler range.
+     - passes
+   * - ``top-enc_repetition``
+     - E beyond Ncb in both graphs and at every rv, so that the selection
+       wraps into the kernel several times.
+     - passes
+   * - ``top-enc_g_odd``
+     - G not a multiple of 8, so that a block starts inside a byte and the
+       last byte of the run is partly used.
+     - passes
+   * - ``top-enc_runs_1k``
+     - Payload reads and output runs that start in mid-page, cross 1 KB and
+       4 KB boundaries and end inside a beat.
+     - passes
+   * - ``top-enc_ring_wrap``
+     - Nine encode jobs through a descriptor ring of 3 entries and a
+       completion ring of 2, with the memories holding ready low in 30
+       percent of the cycles. Each descriptor is written into its entry once
+       the ring has room for it and gets its own ``ENC_DESC_PROD`` write.
+     - passes
+   * - ``top-enc_cmpl_ring_full``
+     - An encode completion ring of 2 entries that software does not drain
+       for the first 20,000 cycles. Completions wait and nothing is lost.
+     - passes
+   * - ``top-enc_illegal``
+     - Illegal encode descriptors between legal jobs: Qm, Nl 0 and 5, tbs
+       0 and not a multiple of 8, G 0, not a multiple of Qm Nl, with G'
+       below C and with E above 2^24 - 1, ``out_addr`` and ``tb_addr`` not
+       aligned, lbrm with ``tbs_lbrm`` 0, B' not a multiple of C, C above
+       152 in both graphs, and the sizes of review case DR-30, whose K' is
+       not a multiple of 8, in both graphs. Each gets a desc_err completion
+       with C 0 and causes no payload read or output write. The legal jobs
+       carry set reserved and decode-only bits, which are ignored.
+     - passes
+   * - ``top-enc_desc_read_err``
+     - An error response on the third encode descriptor read halts the
+       encode ring, and ``STATUS`` and ``IRQ_STATUS`` report the halt. The
+       two encode jobs before it and the decode jobs complete.
+     - passes
+   * - ``top-enc_payload_read_err``
+     - Error responses on the second of four payload reads of one job, on
+       the last of two of another and on the only one of a third. The
+       bursts count as zero, the output is still written and the
+       completions report read_err.
+     - passes
+   * - ``top-enc_out_write_err``
+     - Error responses on the second of six output writes of one job and on
+       the first and last of three of another. Those bursts leave the
+       memory unchanged, and the completions report out_err.
+     - passes
+   * - ``top-enc_cmpl_write_err``
+     - An error response on the completion write of one job and on an
+       output write and the completion write of another. ``ENC_CMPL_PROD``
+       still advances, and ``STATUS.ENC_CMPL_WRITE_ERR`` and
+       ``IRQ_STATUS.ENC_CMPL_WRITE_ERR`` are set.
+     - passes
+   * - ``top-enc_backpressure``
+     - Five encode and two decode jobs with host latencies of 4 to 120
+       cycles, the memories holding ready low in 60 percent of the cycles
+       and the host write readies in 40 percent, and runs that start in
+       mid-page.
+     - passes
+   * - ``top-enc_dec_concurrent``
+     - Six encode and six decode jobs together under 30 percent
+       backpressure and host latencies of 4 to 80 cycles. The decode jobs
+       include a HARQ retransmission and soft output in both modes, and the
+       encode jobs cover every Qm, rv 2 and 3 and limited-buffer Ncb.
+     - passes
+   * - ``top-enc_loopback``
+     - The output bits of an encode job, which the testbench sends back as
+       LLRs of +127 and -127 in the packet of a decode job with the same
+       parameters, decode to its payload in one iteration.
+     - passes
+   * - ``top-enc_control_cross``
+     - Review case DR-33: both directions run while the testbench rewrites
+       ``CONTROL`` and ``ENC_CONTROL`` by read-modify-write, in both orders.
+       The encode ring is enabled by the first of these writes, and neither
+       write changes the other register. Default build only.
+     - passes
+   * - ``top-enc_dec_stalled``
+     - The second decode job's packet never arrives, so the decode ring
+       stalls while three encode jobs, posted 4,000 cycles after the decode
+       doorbell, complete. Default build only.
+     - passes
+   * - ``top-enc_srst_read``, ``top-enc_srst_encode``,
+       ``top-enc_srst_write``
+     - An encode soft reset while the second payload read of the third job
+       is open, 150 cycles after the last payload read of a one-block job
+       that runs every extension row, so that it meets the encoding, and
+       while the second output write of the second job is open. Decode jobs,
+       some with HARQ or soft output, run on, and ``STATUS`` must show the
+       decode direction busy when the reset is requested. No encode burst
+       starts during the reset, the ``ENC_DESC_PROD`` writes offered back
+       to back across its end apply from the first one after the clear,
+       the encode indices are cleared with the configuration kept, and every
+       encode job posted again completes. The read and write cases fail
+       unless their burst is open when the slave takes the ``ENC_CONTROL``
+       write.
+     - passes
+   * - ``top-dec_srst_with_enc``
+     - A decode soft reset at the first output burst of the third decode
+       job while eight encode jobs, posted 500 cycles after the decode
+       doorbell, run on and complete. ``STATUS`` must show the encode
+       direction busy when the reset is requested, and two decode jobs
+       after it, one an rv2 retransmission, decode.
+     - passes
+   * - ``top-enc_throughput``, ``top-enc_throughput_all_ext``,
+       ``top-enc_dec_throughput``, ``top-enc_latency``,
+       ``top-enc_repetition_heavy``
+     - The encode performance conditions end to end against the model, with
+       the cycles measured (see Performance runs). Default build only.
+     - passes
+
 Performance runs
 ----------------
 
@@ -709,6 +885,41 @@ target fails its test.
        At most 352 cycles per block with two cores and 704 with one,
        measured as in ``top-throughput``. It measures 322 cycles with two
        cores and 557 with one.
+     - passes
+   * - ``top-enc_throughput``
+     - BG1, Zc 384, E 9600, Qm 8, rv0, back-to-back 8-block transport
+       blocks, 120-cycle memory latency. At most 128 cycles per code block,
+       which is the span from the first to the last encode completion
+       response divided by the code blocks of the jobs after the first. It
+       measures 94 cycles.
+     - passes
+   * - ``top-enc_throughput_all_ext``
+     - The encode throughput condition with E = Ncb = 25,344, so that every
+       extension row is encoded and sent. At most 352 cycles per code
+       block, measured as in ``top-enc_throughput``. It measures 267 cycles.
+     - passes
+   * - ``top-enc_dec_throughput``
+     - The decode throughput condition with two cores and the encode
+       throughput condition at once, the encode jobs posted 2,000 cycles
+       after the decode doorbell. At most 352 cycles per decoded block and
+       128 per encoded block. It measures 322 and 94 cycles.
+     - passes
+   * - ``top-enc_latency``
+     - Three one-block encode jobs (BG1, Zc 384, E 9600, Qm 8), each posted
+       to an idle ring by its own ``ENC_DESC_PROD`` write, at 120 cycles of
+       host latency. The cycles from that write to the response of the
+       job's completion write are reported, with no target. It measures
+       854 cycles.
+     - passes
+   * - ``top-enc_repetition_heavy``
+     - Heavy repetition at small lifting sizes, E 8 to 40 times Ncb, in
+       seven kinds of one-block jobs, four of each, at 120 cycles of
+       latency. The cycles per block are measured as in
+       ``top-enc_throughput`` and reported, with no target. It measures 271
+       over the mix and 159 to 392 per kind. The rate matcher spends about
+       one cycle for each row segment cut at the filler range or at the
+       wrap, and heavy repetition at a small Ncb therefore needs up to 36
+       percent more cycles than its count of 128-position segments.
      - passes
 
 Random tests
