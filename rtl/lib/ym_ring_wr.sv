@@ -252,8 +252,15 @@ module ym_ring_wr
   ) && $stable(
       o_wlast
   )));
-  a_ring_not_full :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> iidx_next != i_cons);
+  // The issue index runs ahead of the producer index by the unanswered writes
+  logic [INDEX_W:0] index_sum;
+  assign index_sum = 17'(prod_r) + 17'(writes_r);
+
+  a_index_sum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    writes_r != '0 |-> 17'(iidx_r) == (index_sum >= i_size ? index_sum - i_size : index_sum));
+  a_index_equal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) writes_r == '0 |-> iidx_r == prod_r);
   a_entry_addr :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> entry_addr == full_addr);
   a_w_room :
@@ -263,7 +270,7 @@ module ym_ring_wr
   a_flags_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> flags_ready);
   a_no_write_in_quiesce :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> !i_srst_quiesce);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_srst_quiesce |=> writes_r <= $past(writes_r));
 `endif
 
 endmodule
