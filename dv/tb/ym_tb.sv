@@ -596,7 +596,7 @@ module ym_tb
     if (srst_watch && srst_first_ready == '1 && o_s_axis_llr_tready) srst_first_ready <= cycle;
   end
 
-  // Address offers that start a new burst of the decode direction while its soft reset is watched.
+  // Record address offers that start a new burst of the decode direction during its soft reset.
   // An offer in the first quiesce cycle, which is also the cycle of the B response, was decided
   // before the reset and is allowed.
   logic [3:0] master_pending_q;

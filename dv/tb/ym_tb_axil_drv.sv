@@ -157,16 +157,22 @@ module ym_tb_axil_drv
     read_busy = 0;
   endtask
 
-  // Three writes offered back to back while BREADY stays low for hold cycles after the first
-  // address is taken. The slave holds the second write and must stall the third on AW and W until
-  // the first response is taken; each write must still land once, in order, with OKAY.
+  // Write three registers back to back with BREADY low for hold cycles after the first address.
+  // The slave holds the second write, so it must stall the third on AW and W until the first
+  // response is taken.
   task automatic write3_held_b(input logic [AXIL_ADDR_W-1:0] addr[3], input logic [AXIL_DATA_W-1:0] data[3],
                                input int unsigned hold);
     int unsigned answered;
+    bit started;
     longint unsigned first_cycle;
+    longint unsigned aw_taken[3];
+    longint unsigned w_taken[3];
+    longint unsigned first_b;
     while (write_busy) @(posedge i_clk);
     write_busy = 1;
+    started = 0;
     first_cycle = 0;
+    first_b = 0;
     @(posedge i_clk);
     fork
       begin
@@ -175,7 +181,11 @@ module ym_tb_axil_drv
           o_awaddr <= addr[i];
           do @(posedge i_clk); while (i_awready !== 1'b1);
           last_aw_cycle = cycle;
-          if (i == 0) first_cycle = cycle;
+          aw_taken[i] = cycle;
+          if (i == 0) begin
+            first_cycle = cycle;
+            started = 1;
+          end
         end
         o_awvalid <= 1'b0;
       end
@@ -186,12 +196,13 @@ module ym_tb_axil_drv
           o_wstrb <= '1;
           do @(posedge i_clk); while (i_wready !== 1'b1);
           last_w_cycle = cycle;
+          w_taken[i] = cycle;
         end
         o_wvalid <= 1'b0;
       end
       begin
         answered = 0;
-        while (first_cycle == 0 || cycle < first_cycle + hold) @(posedge i_clk);
+        while (!started || cycle < first_cycle + hold) @(posedge i_clk);
         o_bready <= 1'b1;
         while (answered < 3) begin
           @(posedge i_clk);
@@ -199,6 +210,7 @@ module ym_tb_axil_drv
             if (i_bresp !== AXI_RESP_OKAY)
               note_error($sformatf(
                          "register write %h of a held triple got response %0d", addr[answered], i_bresp));
+            if (answered == 0) first_b = cycle;
             answered++;
             last_b_cycle = cycle;
           end
@@ -206,6 +218,15 @@ module ym_tb_axil_drv
         o_bready <= 1'b0;
       end
     join
+
+    // The slave holds one write besides the answered one, so the third must wait for the first B
+    if (aw_taken[2] <= first_b || w_taken[2] <= first_b)
+      note_error($sformatf(
+                 "third held write taken in cycles %0d/%0d, not after the first response in cycle %0d",
+                 aw_taken[2],
+                 w_taken[2],
+                 first_b
+                 ));
     writes += 3;
     write_busy = 0;
   endtask
