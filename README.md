@@ -135,7 +135,7 @@ simulation and equivalence tools are in `tools/` (see `tools/README.rst`).
 | `make lint` | Verible formatting of every SystemVerilog file, Verilator `-Wall` and slang on the default and the all-out build | yes |
 | `make elab` | structural elaboration of the default and the all-out build: no latch, loop, undriven or multiply driven net, and no read that can pass the end of an array | yes |
 | `make formal` | SymbiYosys proofs at `Z_MAX` 16 (`formal/README.rst`) | yes |
-| `make mutants` | the 65 planted faults of `dv/mutants/mutants.tsv`, each against its test, and the equivalence job of each mutant listed in `dv/mutants/equivalent.tsv` | yes |
+| `make mutants` | the 67 planted faults of `dv/mutants/mutants.tsv`, each against its test, and the equivalence job of each mutant listed in `dv/mutants/equivalent.tsv` | yes |
 | `make test` | reference-model tests, unit testbenches, and every top-level case of `dv/tests/cases/` against the reference model from a random start state, in the default build (`top-<case>`) and in the all-out build (`top-allout-<case>`), and two all-out cases built by Verilator (`vlt-allout-<case>`) | yes |
 | `make coverage` | line and branch coverage of the RTL and the test plan's cover points in Verilator over the top-level cases, default and all-out build | yes |
 | `make model` | Murphi models of the HARQ buffer protocol (needs the `rumur` package) | no |
@@ -167,28 +167,29 @@ simulation and equivalence tools are in `tools/` (see `tools/README.rst`).
 | One-block encode job, producer-index write to completion, 120-cycle latency | (no target) | 854 cycles | `make test` (`top-enc_latency`) |
 | Early start: TLAST-to-completion latency saved by one pre-iteration, slow stream, BG1 Zc 256 | at least one iteration (309 cycles) | 353 cycles (585 against 232) | `make test` (`top-early_start_latency`) |
 | Early start: same, BG2 Zc 176 | at least one iteration (219 cycles) | 263 cycles (441 against 178) | `make test` (`top-early_start_latency`) |
-| Top-level cases against the reference model, both builds | all pass | 130 cases, 251 runs (8 encoder cases and one two-core case run in the default build only) and 2 Verilator runs of the all-out build; every run passed | `make test` |
-| Planted faults caught | 65, at most 2 waived | 62 killed, 1 proved equivalent, 2 waived | `make mutants` |
-| Line and branch coverage of the RTL, default build and all-out build | 90% each in each build | not measured for release 1.4 yet (release 1.3: 98.3% lines, 95.9% branches; all-out 96.6% lines, 93.3% branches) | `make coverage` |
-| Cover points of the test plan, over both builds | every bin hit or listed with a reason | not measured for release 1.4 yet; five encoder bins are listed with their reasons (release 1.3: 358 of 361 hit, 3 listed, 9 left out as unreachable) | `make coverage` |
+| Top-level cases against the reference model, both builds | all pass | 132 cases, 254 runs (9 encoder cases and one two-core case run in the default build only) and 2 Verilator runs of the all-out build; every run passed | `make test` |
+| Planted faults caught | 67, at most 2 waived | 64 killed, 1 proved equivalent, 2 waived | `make mutants` |
+| Line and branch coverage of the RTL, default build and all-out build | 90% each in each build | 98.0% lines, 96.3% branches; all-out 96.7% lines, 94.2% branches | `make coverage` |
+| Cover points of the test plan, over both builds | every bin hit or listed with a reason | 433 of 439 hit, 6 listed with their reasons (three of them encoder bins), 9 left out as unreachable | `make coverage` |
 | Formal properties at `Z_MAX` 16 | 9 | 9 proved by k-induction, among them every accepted encode descriptor completing exactly once and in order, and the encoder core never writing a codeword side that the rate matcher reads | `make formal` |
 | HARQ protocol models | no error | no error | `make model` |
 | HARQ combine rate at 120-cycle latency | about 158 cycles per block (budget) | 182.4 | `make test` (`unit-ym_harq`) |
 | Soft-buffer fill and drain, E 9600 | about 310 cycles per block (budget) | 325 | `make test` (`unit-ym_ingress`) |
 | Error rate against double-precision layered BP at BLER 10%, BG1 Zc 384 rate 0.50, normalized min-sum (the mode for BG1) | at most 0.3 dB | 0.255 dB (offset 2: 0.185 dB) | `make bler` |
 | Error rate, BG2 Zc 64 rate 0.32, offset min-sum 2 (the mode for low-rate BG2) | at most 0.3 dB | 0.254 dB (normalized: 0.317 dB, a miss) | `make bler` |
-| Full-size synthesis, every unit at `Z_MAX` 384, worst setup slack at the slow corner | not negative | +80.8 ps (the whole ym_dec) to +1,218.6 ps, every unit met; the encoder's units +161.0 ps (ym_enc_front), +539.3 (ym_enc_in), +533.7 (ym_enc_core), +889.4 (ym_enc_rm), +1,082.8 (ym_enc_out), the arbiters +1,048.9 (read) and +1,218.6 (write, five sources), and the changed ym_out +745.0, ym_soft +603.8, ym_front +427.0, ym_harq +271.3 | `make synth` |
-| Layout at `Z_MAX` 96: routed, no DRC, no negative setup (WC) or hold (BC) slack, equivalent | every block | every block passes except ym_enc_core, which routes with no DRC and +1,133.1 / +13.5 ps but whose equivalence proof failed (a known issue); the new ym_enc_front, ym_enc_in, ym_enc_rm, ym_enc_out and ym_host_rd_arb and the changed ym_out, ym_soft, ym_host_wr_arb, ym_front and ym_harq laid out again and pass (`syn/README.rst`) | `make pnr PNR_BLOCKS=<block>` |
+| Full-size synthesis, every unit at `Z_MAX` 384, worst setup slack at the slow corner | not negative | +24.5 ps to +1,218.6 ps, every unit met (the whole ym_dec +80.8); the encoder's units +29.9 ps (ym_enc_front), +539.3 (ym_enc_in), +24.5 (ym_enc_core, with its circulant table kept apart for the equivalence proof; +533.7 flattened), +889.4 (ym_enc_rm), +1,082.8 (ym_enc_out), the arbiters +1,048.9 (read) and +1,218.6 (write, five sources), and the changed ym_out +745.0, ym_soft +603.8, ym_front +441.8, ym_harq +271.3 | `make synth` |
+| Layout at `Z_MAX` 96: routed, no DRC, no negative setup (WC) or hold (BC) slack, equivalent | every block | every block passes; the new ym_enc_front (+821.0 / +17.2 ps), ym_enc_in, ym_enc_core (+1,076.8 / +17.4 ps, proved with its circulant table as a black box and the table checked at every address), ym_enc_rm, ym_enc_out and ym_host_rd_arb and the changed ym_out, ym_soft, ym_host_wr_arb, ym_front (+1,054.9 / +18.6 ps), ym_harq and ym_sched laid out again and pass, ym_front and ym_enc_front last after their completion writers came to share the ring write (`syn/README.rst`) | `make pnr PNR_BLOCKS=<block>` |
+| Timing report of the whole two-core `Z_MAX` 96 netlist with the encoder (synthesis, with the fan-outs that synthesis leaves to layout) | no negative path | +111.8 ps (estimate +2 ps), worst path in the column generator of ym_enc_core | `make resetx` (builds the netlist) |
 | Reset of the two-core `Z_MAX` 96 netlist with the encoder from X: every valid, ready, last and interrupt output known | pass | pass | `make resetx` |
-| `enc_smoke` and `smoke_bg1` on the two-core `Z_MAX` 96 netlist with the encoder, from a random start state, and from X | pass | pass, pass from a random start state; the runs from X were not repeated on this netlist (they passed on the netlist of release 1.3) | `make gls GLS_CASE=enc_smoke`, `make gls`, `make gls GLS_START=x` |
+| `enc_smoke` and `smoke_bg1` on the two-core `Z_MAX` 96 netlist with the encoder, from a random start state, and from X | pass | `enc_smoke` passes from a random start state on the present netlist; `smoke_bg1` from a random start state and from X and `enc_smoke` from X passed on the netlist before the completion writers came to share the ring write, and were not repeated | `make gls GLS_CASE=enc_smoke`, `make gls`, `make gls GLS_START=x` |
 
 The per-unit synthesis and layout figures are in `syn/README.rst`. The error
 rate runs, their frame counts and the split of the loss into the algorithm's
 part and the fixed-point part are in `dv/bler/README.rst`. The figures of
-`make mutants` and `make formal` come from runs of the present design, those
-of `make coverage` from release 1.3, and those of `make bler` and `make
-model` from the release before the second core, whose model and HARQ unit
-are unchanged.
+`make test`, `make mutants`, `make formal` and `make coverage` come from a
+run of `make ci` on the present design. Those of `make bler` and `make
+model` come from the release before the second core, whose model and HARQ
+unit are unchanged.
 
 ## Known issues
 
@@ -199,24 +200,15 @@ are unchanged.
   `Z_MAX` 384 and meets by +80.8 ps (estimate +23 ps), but it is not laid
   out in one piece. The whole two-core ym_top at `Z_MAX` 96 with the
   encoder is synthesized for the netlist tests (see Results).
-- `make coverage` has not been run to its end on release 1.4, so its figures
-  in Results are those of release 1.3. The encoder's units, the new cases
-  and the new cover group are in it, and the encoder's cover bins that the
-  cases do not reach are listed in the test plan.
-- The layout of ym_enc_core at `Z_MAX` 96 routes with no DRC and meets
-  setup (+1,133.1 ps) and hold (+13.5 ps), but the equivalence proof of its
-  routed netlist against the RTL ended failed after 52 minutes, on the first
-  attempt. It is not yet known whether a real difference or the size of the
-  proof (89,311 cells with the shift network and the four codeword banks)
-  is the cause. The netlist tests of the whole top run an encode job on the
-  synthesized netlist and pass.
-- The whole two-core ym_top at `Z_MAX` 96 with the encoder is synthesized
-  for the netlist tests, but its timing report was not read again after the
-  HARQ combine path (-248.5 ps before) was taken off the handshake by
-  registering the current column and looking ahead to the next one. That
-  path now meets in ym_harq alone (+271.3 ps at `Z_MAX` 384, +899.1 ps in its
-  layout). The path of ym_soft's write unit that missed by 417 ps meets
-  (+528.3 ps in the whole top, read before the HARQ change).
+- ym_enc_front meets at `Z_MAX` 384 by only +29.9 ps, on a path from the
+  encode completion ring's size input (600 ps of input delay) through the
+  ring-room compare into the entry's data register.
+- ym_enc_core keeps its circulant table as a module of its own through
+  synthesis and layout, so that its routed netlist can be proved with the
+  table as a black box. At `Z_MAX` 384 it then meets by only +24.5 ps
+  (+533.7 ps with the table flattened), on a path from the row register
+  of the circulant generator through the table, whose address nets
+  synthesis leaves unbuffered at the table's border.
 - BG2 at Zc 2, 3, 5, 9 and 13 is not run through the subsystem: with a
   transport-block size that is a nonzero multiple of 8, as the descriptor
   requires, no BG2 block selects these sizes. They are left out of the
@@ -320,17 +312,36 @@ are unchanged.
   would bring it to about 81 (estimated, not built).
 - With heavy repetition (E / Qm at least the non-filler length of the
   circular buffer) the rate matcher's setup runs the sequential divider,
-  about 24 cycles more per block, and no case measures that rate.
+  about 24 cycles more per block. `top-enc_repetition_heavy` measures 159
+  to 392 cycles per block by kind (271 over its mix), with no target. The
+  rate matcher also pays about one cycle for each cut at the filler gap or
+  the wrap, which DR-32's count of 128-position segments leaves out, so
+  heavy repetition at a small Ncb needs up to 36 percent more cycles than
+  that count. At BG2 Zc 4 with E 8000 and Qm 8, where the core and the rate
+  matcher take nearly the same time per block, the blocks alternate between
+  159 and 202 cycles.
 - The information buffer keeps two full copies for its two read ports,
   12 register-file macros of 49,152 bits for 16,896 bits of content.
-- ym_enc_front, ym_enc_cmpl and ym_host_rd_arb have no unit testbench. They
-  are checked by the top-level cases, their assertions and the formal job
-  of the encode ring.
+- The two completion writers share their ring write (ym_ring_wr), but
+  their port lists and the connection of that module still repeat. The
+  host write arbiter routes a write response of an ID that it did not issue
+  to its first source and asserts that none comes. The specification
+  defines this only for read data, which the read arbiter drops.
 - The descriptor fetches of both directions are not blocked by a soft
   reset at the read arbiter, because a blocked request that the fetch
   already counts would hold that soft reset off for ever. A descriptor read
   decided just before a quiesce can therefore appear in its first cycle,
   and its data is discarded (the specification states this).
+- The top-level check that no decode burst starts during a decode soft
+  reset allows an offer only in the first quiesce cycle. A descriptor read
+  that the fetch decided before the quiesce but that waits in the read
+  arbiter behind an encode read would appear later and fail the check,
+  although the specification allows it. No case has met this. The
+  completion writers' descriptor-record inputs, unlike their report inputs,
+  may still take a record in the clear cycle, whose sender is cleared in
+  the same cycle.
+- The unit testbenches repeat their vector-file reading and their AXI
+  memory models instead of sharing them.
 - The read arbiter passes the chosen source's address to the host port
   without a register, so a lone request costs no cycle. The path is timed in
   the arbiter's layout (+1,296 ps) but runs through the source's unit too.
@@ -345,6 +356,6 @@ are unchanged.
   `enc_srst_encode` relies on a fixed delay to place the reset between the
   reads and the writes. The decode completion latency bound ignores encode
   traffic on the host master, and held in `enc_dec_throughput`.
-- Five encoder cover bins are listed in the test plan with their reasons
-  (limited-buffer rv 1 and 2, a decode reset during an encode read, an
-  encode reset during decoding, eight encode output writes open).
+- Three encoder cover bins are listed in the test plan with their reasons
+  (a decode reset during an encode read, an encode reset during decoding,
+  eight encode output writes open).
