@@ -127,8 +127,10 @@ the register header is `sw/ym_regs.h`, and the design review table is
 The test command is `make ci`. `.ci/run` installs the Python packages of
 `dv/requirements.txt` and calls it. `make ci` runs every part below under one
 job server of `nproc` slots, longest jobs first, and fails when any part
-fails. The commands of the synthesis, layout,
-simulation and equivalence tools are in `tools/` (see `tools/README.rst`).
+fails. On a clean clone on 8 otherwise idle cores `.ci/run` took 41 minutes
+(2,464 s), above the 30-minute aim (see Known issues). The commands of the
+synthesis, layout, simulation and equivalence tools are in `tools/` (see
+`tools/README.rst`).
 
 | Target | What it runs | In `make ci` |
 |---|---|---|
@@ -209,6 +211,15 @@ unit are unchanged.
   (+533.7 ps with the table flattened), on a path from the row register
   of the circulant generator through the table, whose address nets
   synthesis leaves unbuffered at the table's border.
+- `.ci/run` takes 41 minutes on 8 idle cores, against an aim of 30. One job
+  server already shares the cores among all parts, longest jobs first, and
+  the load stays above the core count for nearly the whole run, so the order
+  of the jobs cannot bring it down further. The run is bound by its work:
+  the top-level cases twice in the simulator, the two Verilator coverage
+  builds (about 17 minutes of the run before the first coverage case) and
+  the same cases again in them, and the 67 mutants. Generating each case
+  once for both the simulator and the coverage run would save about 2
+  minutes. The aim is listed as missed after two attempts.
 - BG2 at Zc 2, 3, 5, 9 and 13 is not run through the subsystem: with a
   transport-block size that is a nonzero multiple of 8, as the descriptor
   requires, no BG2 block selects these sizes. They are left out of the
