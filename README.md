@@ -218,8 +218,8 @@ unit are unchanged.
   the top-level cases twice in the simulator, the two Verilator coverage
   builds (about 17 minutes of the run before the first coverage case) and
   the same cases again in them, and the 67 mutants. Generating each case
-  once for both the simulator and the coverage run would save about 2
-  minutes. The aim is listed as missed after two attempts.
+  once for both the simulator and the coverage run would save an estimated 2
+  to 3 minutes (not built). The aim is listed as missed after two attempts.
 - BG2 at Zc 2, 3, 5, 9 and 13 is not run through the subsystem: with a
   transport-block size that is a nonzero multiple of 8, as the descriptor
   requires, no BG2 block selects these sizes. They are left out of the
