@@ -93,6 +93,12 @@ package ym_pkg;
   localparam int unsigned T_SOFT_WAIT = 51;
   localparam int unsigned T_TAIL_SOFT = T_TAIL + SOFT_DRAIN_COLS + T_DRAIN_FIXED;
 
+  // Per-cell HARQ partitioning
+  localparam int unsigned HARQ_CELL_W = 4;
+  localparam int unsigned HARQ_PAGE_W = 52;
+  localparam int unsigned HARQ_COUNT_W = 8;
+  localparam int unsigned HARQ_PAGE_LSB = 12;
+
   // Descriptor and completion sizes
   localparam int unsigned DESC_BYTES = 64;
   localparam int unsigned CMPL_BYTES = 256;
@@ -129,6 +135,7 @@ package ym_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_ERR_LENGTH = 12'h078;
   localparam logic [AXIL_ADDR_W-1:0] REG_ERR_HARQ = 12'h07C;
   localparam logic [AXIL_ADDR_W-1:0] REG_ERR_WRITE = 12'h080;
+  localparam logic [AXIL_ADDR_W-1:0] REG_ERR_HARQ_ACC = 12'h084;
   localparam logic [AXIL_ADDR_W-1:0] REG_PERF_BLOCKS = 12'h090;
   localparam logic [AXIL_ADDR_W-1:0] REG_PERF_ITERS = 12'h094;
   localparam logic [AXIL_ADDR_W-1:0] REG_PERF_BUSY = 12'h098;
@@ -154,6 +161,11 @@ package ym_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_ENC_ERR_READ = 12'h178;
   localparam logic [AXIL_ADDR_W-1:0] REG_ENC_ERR_WRITE = 12'h180;
   localparam logic [AXIL_ADDR_W-1:0] REG_ENC_PERF_BLOCKS = 12'h190;
+  localparam logic [AXIL_ADDR_W-1:0] REG_HARQ_WIN = 12'h200;
+  localparam logic [AXIL_ADDR_W-1:0] REG_HARQ_CTRL = 12'h300;
+  localparam int unsigned HARQ_WIN_STRIDE = 16;
+  localparam int unsigned HARQ_CTRL_ENABLE = 0;
+  localparam int unsigned HARQ_CTRL_COUNT_LSB = 8;
   localparam logic [31:0] ID_VALUE = 32'h594D_4C44;
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0004;
 
@@ -187,6 +199,7 @@ package ym_pkg;
     logic [TIME_W-1:0] deadline;
     logic [SLOT_AFTER_W-1:0] slot_blocks_after;
     logic [63:0] cookie;
+    logic [HARQ_CELL_W-1:0] harq_cell;
     logic [63:0] harq_addr;
     logic [63:0] out_addr;
     logic [31:0] tbs_lbrm;
@@ -214,6 +227,7 @@ package ym_pkg;
   typedef struct packed {
     ym_job_t job;
     logic desc_err;
+    logic harq_acc_err;
     logic [CB_IDX_W-1:0] num_cb;
     logic [KP_W-1:0] kprime;
     logic [ZC_W-1:0] zc;
@@ -330,6 +344,8 @@ package ym_pkg;
   localparam int unsigned CST_ALL_CB_OK = 5;
   localparam int unsigned CST_DEADLINE_MISS = 6;
   localparam int unsigned CST_SOFT_ERR = 7;
+  localparam int unsigned CST_HARQ_ACC_ERR = 8;
+  localparam int unsigned CMPL_HARQ_ACC_BYTE = 6;
   localparam int unsigned CMPL_END_TIME_BYTE = 16;
   localparam int unsigned CMPL_STOP_BYTE = 224;
 

@@ -77,6 +77,7 @@ module ym_desc_fetch
     job.slot_blocks_after = beat[400+:SLOT_AFTER_W];
     job.soft_en = beat[416];
     job.soft_mode = beat[417];
+    job.harq_cell = beat[424+:HARQ_CELL_W];
     job.soft_addr = beat[448+:64];
     return job;
   endfunction
