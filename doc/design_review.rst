@@ -9,8 +9,9 @@ second review of the plan against the requirements, done the same way, and
 rows DR-15 to DR-17 from the review of the second decoder core, rows
 DR-18 to DR-22 from the review of the iteration budget, and rows DR-23 and
 DR-24 from faults that the budget's tests and bound search showed while it
-was built. Rows DR-25 to DR-29 belong to the soft-output export, and rows
-DR-30 to DR-33 to the review of the downlink encoder. Each
+was built. Rows DR-25 to DR-29 belong to the soft-output export, rows
+DR-30 to DR-33 to the review of the downlink encoder, and rows DR-34 to
+DR-38 to the review of the per-cell HARQ partitioning. Each
 test name is a result of ``make test`` unless another target is named.
 
 .. list-table::
@@ -415,3 +416,62 @@ test name is a result of ``make test`` unless another target is named.
        their own.
      - ``top-enc_control_cross``
      - yes, passes
+   * - DR-34
+     - Cells 3 and 5 are enabled. A descriptor posted for cell 3 carries
+       harq_cell 5 and the offset of one of cell 5's processes with
+       harq_flush set. The check passes, and the HARQ unit overwrites cell
+       5's header and soft data. With harq_flush 0, cell 5's stored values
+       are combined into the job.
+     - High
+     - With one ring for every cell no hardware field binds a job to a
+       cell, so the guarantee is narrowed: the cell field is trusted, and
+       partitioning protects against wrong offsets, sizes and stale
+       windows. The specification says so.
+     - ``top-part_other_cell`` in both builds
+     - PENDING
+   * - DR-35
+     - Job J0 of cell 0 has passed its check and its writes are still to
+       come. Software disables cell 0, sets window 1 over J0's buffer and
+       enables it, because the overlap check looked only at enabled
+       windows. A job of cell 1 then races J0 on the same addresses.
+     - High
+     - An enable is refused when its window overlaps any window that is
+       enabled or has a nonzero count.
+     - ``top-part_enable_overlap`` in both builds, ``unit-ym_part``, the
+       partition proof (make formal) and the partition model (make model)
+     - PENDING
+   * - DR-36
+     - An 8-block retransmission of cell 2 gets an error response on write
+       2, so the later writes are skipped and the busy state ended with
+       write 2's response while the stored-data reads of blocks 1 to 7
+       still run. Software sees the count at 0, moves window 2 and enables
+       window 5 over the old range, and the remaining reads fetch cell 5's
+       buffers into cell 2's output.
+     - High
+     - The count is given back, and the busy state ends, only when the
+       transport block has no read due or outstanding and every issued
+       write has its response.
+     - ``top-part_write2_err_move`` and ``top-part_fast_writes_move`` in
+       both builds, ``unit-ym_harq``, the partition model (make model)
+     - PENDING
+   * - DR-37
+     - A VALID header in the cell's own window matches the descriptor but
+       has map bits 50 to 127 set for a BG2 Zc 384 block whose buffer ends
+       at the window's end. The stored-column reads run up to 78 columns
+       past the footprint, into the next window, and write 5 keeps the
+       bits.
+     - Medium
+     - The HARQ unit masks every stored map to the graph's columns (0 to
+       65 for BG1, 0 to 49 for BG2).
+     - ``top-part_stray_map`` in both builds, ``unit-ym_harq``, the
+       footprint proof (make formal)
+     - PENDING
+   * - DR-38
+     - With a 32-bit window size in 4 KB pages, window 0 at reset covers
+       only the first 16 TB, so a cell-0 job at harq_addr 2^44, legal in
+       earlier releases, would fail its check.
+     - Medium
+     - Each window has a 52-bit base page and an inclusive 52-bit limit
+       page, and window 0 resets to the whole 64-bit space.
+     - ``top-part_cell0_high`` and ``top-part_window_top`` in both builds
+     - PENDING

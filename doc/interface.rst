@@ -71,10 +71,13 @@ Parameter          Default   Meaning
                              descriptor with ``compand`` set is illegal.
 ``DEC_CORES``      2         Number of decoder cores, 1 or 2. Results do not
                              depend on it.
+``HARQ_CELLS``     8         Number of HARQ windows, 1 to 16 (see HARQ
+                             partitioning).
 =================  ========  ==================================================
 
 The all-out build sets ``DEC_CORES`` to 1 and ``DUAL_ISSUE`` and
-``HARQ_COMPAND`` to 0. The ``BUILD`` register reports the four values.
+``HARQ_COMPAND`` to 0, and keeps ``HARQ_CELLS`` at 8. The ``BUILD`` register
+reports the five values.
 
 Ports of ym_top
 ---------------
@@ -110,7 +113,8 @@ Port                       Dir    Width  Description
                                          are written (see Registers).
 ``o_s_axil_bvalid``        out    1      Write response valid.
 ``i_s_axil_bready``        in     1      Write response ready.
-``o_s_axil_bresp``         out    2      Always OKAY.
+``o_s_axil_bresp``         out    2      OKAY, or SLVERR for a refused
+                                         HARQ window write.
 ``i_s_axil_arvalid``       in     1      Read address valid.
 ``o_s_axil_arready``       out    1      Read address ready.
 ``i_s_axil_araddr``        in     12     Read byte address. Bits 1:0 are ignored.
@@ -249,14 +253,16 @@ The register file is at byte offsets 0x000 to 0xFFF of the AXI4-Lite slave.
 Every register is 32 bits wide. Address bits 1:0 are ignored, so any byte
 offset within a register selects the whole register. Reads of unlisted
 offsets return 0, and writes to them or to read-only registers are ignored.
-Every response is OKAY.
+Every read response is OKAY. Every write response is OKAY, except that a
+write of a HARQ window register that the partition unit refuses gets SLVERR
+(see HARQ partitioning). The slave gives no other response.
 
 =========  =======================  ======  ============  =============================
 Offset     Name                     Access  Reset         Description
 =========  =======================  ======  ============  =============================
 0x000      ``ID``                   RO      0x594D4C44    Block identifier ("YMLD").
-0x004      ``VERSION``              RO      0x00010004    Major 1 in bits 31:16, minor
-                                                          4 in bits 15:0.
+0x004      ``VERSION``              RO      0x00010005    Major 1 in bits 31:16, minor
+                                                          5 in bits 15:0.
 0x008      ``BUILD``                RO      build         Build parameters.
 0x010      ``CONTROL``              RW      0             Decode enable and soft reset.
 0x014      ``STATUS``               RO      0             Activity and sticky errors of
@@ -283,6 +289,8 @@ Offset     Name                     Access  Reset         Description
 0x078      ``ERR_LENGTH``           WC      0             Completions with len_err.
 0x07C      ``ERR_HARQ``             WC      0             Completions with harq_err.
 0x080      ``ERR_WRITE``            WC      0             Host write errors.
+0x084      ``ERR_HARQ_ACC``         WC      0             Completions with
+                                                          harq_acc_err.
 0x090      ``PERF_BLOCKS``          WC      0             Code blocks decoded.
 0x094      ``PERF_ITERS``           WC      0             Iterations run.
 0x098      ``PERF_BUSY``            WC      0             Cycles with ``STATUS.BUSY``.
@@ -329,12 +337,24 @@ Offset     Name                     Access  Reset         Description
 0x180      ``ENC_ERR_WRITE``        WC      0             Host write errors of the
                                                           encode direction.
 0x190      ``ENC_PERF_BLOCKS``      WC      0             Code blocks encoded.
+0x200+16n  ``HARQ_BASE_LO(n)``      RW      0             Base page of window n, bits
+                                                          31:0.
+0x204+16n  ``HARQ_BASE_HI(n)``      RW      0             Base page of window n, bits
+                                                          51:32 in bits 19:0.
+0x208+16n  ``HARQ_LIMIT_LO(n)``     RW      see fields    Limit page of window n,
+                                                          bits 31:0.
+0x20C+16n  ``HARQ_LIMIT_HI(n)``     RW      see fields    Limit page of window n,
+                                                          bits 51:32 in bits 19:0.
+0x300+4n   ``HARQ_CTRL(n)``         RW      see fields    Enable and in-flight count
+                                                          of cell n.
 =========  =======================  ======  ============  =============================
 
 Registers without the ``ENC_`` prefix that belong to one direction (the
 rings, ``CONTROL`` and the counters ``ERR_*`` and ``PERF_*``) are those of
 the decode direction. ``IRQ_STATUS``, ``IRQ_ENABLE``, ``TIME`` and
-``BUDGET_RESERVE`` are shared.
+``BUDGET_RESERVE`` are shared. The HARQ window registers (n from 0 to
+``HARQ_CELLS`` - 1) belong to the decode direction. Those of cells n at or
+above ``HARQ_CELLS`` read 0 and ignore writes, with an OKAY response.
 
 RO registers ignore writes. A write with some strobes low changes only the
 bytes whose strobe is set. The register takes the written bytes merged with
@@ -349,126 +369,147 @@ counter is 32 bits wide and wraps from 0xFFFFFFFF to 0. Unlisted bits read
 Register fields
 ~~~~~~~~~~~~~~~
 
-==================  =======  ======================  ======  ===========================
-Register            Bits     Field                   Access  Description
-==================  =======  ======================  ======  ===========================
-``BUILD``           9:0      ``Z_MAX``               RO      Value of ``Z_MAX``.
-``BUILD``           16       ``DUAL_ISSUE``          RO      Value of ``DUAL_ISSUE``.
-``BUILD``           17       ``HARQ_COMPAND``        RO      Value of ``HARQ_COMPAND``.
-``BUILD``           21:20    ``DEC_CORES``           RO      Value of ``DEC_CORES``.
-``CONTROL``         0        ``ENABLE``              RW      Decode descriptor fetch is
-                                                             allowed.
-``CONTROL``         1        ``SOFT_RESET``          W1S     Writing 1 starts a soft
-                                                             reset of the decode
-                                                             direction. Reads 1 until it
-                                                             has ended, then clears
-                                                             itself.
-``STATUS``          0        ``BUSY``                RO      Decode descriptors wait in
-                                                             the ring while
-                                                             ``CONTROL.ENABLE`` is set
-                                                             and the ring is not halted,
-                                                             a decode descriptor read is
-                                                             outstanding, a fetched
-                                                             decode descriptor has no
-                                                             posted completion yet, or a
-                                                             burst of the decode
-                                                             direction is outstanding on
-                                                             either master.
-``STATUS``          1        ``SRST``                RO      A decode soft reset is in
-                                                             progress (same as
-                                                             ``CONTROL.SOFT_RESET``).
-``STATUS``          2        ``RING_HALTED``         RO      Decode descriptor fetch
-                                                             stopped on a read error.
-                                                             Cleared by a decode soft
-                                                             reset.
-``STATUS``          3        ``CMPL_WRITE_ERR``      RO      A decode completion write
-                                                             had an error response.
-                                                             Sticky, cleared by a decode
-                                                             soft reset or a hard reset.
-``STATUS``          4        ``ENC_BUSY``            RO      Encode descriptors wait in
-                                                             the ring while
-                                                             ``ENC_CONTROL.ENABLE`` is
-                                                             set and the ring is not
-                                                             halted, an encode read or
-                                                             write burst is outstanding,
-                                                             or a fetched encode
-                                                             descriptor has no posted
-                                                             completion yet.
-``STATUS``          5        ``ENC_SRST``            RO      An encode soft reset is in
-                                                             progress (same as
-                                                             ``ENC_CONTROL.SOFT_RESET``).
-``STATUS``          6        ``ENC_RING_HALTED``     RO      Encode descriptor fetch
-                                                             stopped on a read error.
-                                                             Cleared by an encode soft
-                                                             reset.
-``STATUS``          7        ``ENC_CMPL_WRITE_ERR``  RO      An encode completion write
-                                                             had an error response.
-                                                             Sticky, cleared by an
-                                                             encode soft reset or a hard
-                                                             reset.
-``ENC_CONTROL``     0        ``ENABLE``              RW      Encode descriptor fetch is
-                                                             allowed.
-``ENC_CONTROL``     1        ``SOFT_RESET``          W1S     Writing 1 starts a soft
-                                                             reset of the encode
-                                                             direction. Reads 1 until it
-                                                             has ended, then clears
-                                                             itself.
-``DESC_SIZE``       16:0     ``SIZE``                RW      Entries, 1 to 65536. A
-                                                             write of 0 or of a value
-                                                             above 65536 is ignored.
-``CMPL_SIZE``       16:0     ``SIZE``                RW      As ``DESC_SIZE``.
-``DESC_PROD``       15:0     ``INDEX``               RW      Next entry software will
-                                                             fill.
-``DESC_CONS``       15:0     ``INDEX``               RO      Next entry to fetch.
-``CMPL_PROD``       15:0     ``INDEX``               RO      Next entry to be written.
-``CMPL_CONS``       15:0     ``INDEX``               RW      Next entry software will
-                                                             read.
-``ENC_DESC_SIZE``   16:0     ``SIZE``                RW      As ``DESC_SIZE``.
-``ENC_CMPL_SIZE``   16:0     ``SIZE``                RW      As ``DESC_SIZE``.
-``ENC_DESC_PROD``   15:0     ``INDEX``               RW      Next encode entry software
-                                                             will fill.
-``ENC_DESC_CONS``   15:0     ``INDEX``               RO      Next encode entry to fetch.
-``ENC_CMPL_PROD``   15:0     ``INDEX``               RO      Next encode completion
-                                                             entry to be written.
-``ENC_CMPL_CONS``   15:0     ``INDEX``               RW      Next encode completion
-                                                             entry software will read.
-``IRQ_STATUS``      0        ``CMPL``                W1C     ``CMPL_PROD`` advanced.
-``IRQ_STATUS``      1        ``TAG_DROP``            W1C     A packet was dropped for a
-                                                             wrong tag.
-``IRQ_STATUS``      2        ``RING_HALT``           W1C     Descriptor fetch halted on
-                                                             a read error.
-``IRQ_STATUS``      3        ``CMPL_WRITE_ERR``      W1C     A completion write had an
-                                                             error response.
-``IRQ_STATUS``      4        ``DEADLINE``            W1C     ``CMPL_PROD`` advanced past
-                                                             a completion with
-                                                             deadline_miss.
-``IRQ_STATUS``      5        ``ENC_CMPL``            W1C     ``ENC_CMPL_PROD`` advanced.
-``IRQ_STATUS``      6        ``ENC_RING_HALT``       W1C     Encode descriptor fetch
-                                                             halted on a read error.
-``IRQ_STATUS``      7        ``ENC_CMPL_WRITE_ERR``  W1C     An encode completion write
-                                                             had an error response.
-``IRQ_ENABLE``      7:0      ``ENABLE``              RW      One enable per cause, same
-                                                             bit positions.
-``TIME``            31:0     ``TIME``                RW      Increments by one in every
-                                                             cycle and wraps from
-                                                             0xFFFFFFFF to 0. A write
-                                                             loads the merged value,
-                                                             which the next cycle
-                                                             reads; the count goes on
-                                                             from it. Reset only by
-                                                             ``i_rst_n``.
-``BUDGET_RESERVE``  15:0     ``CYCLES``              RW      See Iteration budget.
-``ITER_CYCLES0``    15:0     ``CYCLES``              RO      Cycles from the first issue
-                                                             of the core's most recent
-                                                             full iteration that was
-                                                             followed by another
-                                                             iteration of the same block
-                                                             to the first issue of that
-                                                             next iteration, saturating
-                                                             at 0xFFFF. Status only,
-                                                             never used by the budget.
-                                                             Kept by a soft reset.
-==================  =======  ======================  ======  ===========================
+====================  =======  ======================  ======  ===========================
+Register              Bits     Field                   Access  Description
+====================  =======  ======================  ======  ===========================
+``BUILD``             9:0      ``Z_MAX``               RO      Value of ``Z_MAX``.
+``BUILD``             16       ``DUAL_ISSUE``          RO      Value of ``DUAL_ISSUE``.
+``BUILD``             17       ``HARQ_COMPAND``        RO      Value of ``HARQ_COMPAND``.
+``BUILD``             21:20    ``DEC_CORES``           RO      Value of ``DEC_CORES``.
+``BUILD``             27:24    ``HARQ_CELLS``          RO      Value of ``HARQ_CELLS``.
+``CONTROL``           0        ``ENABLE``              RW      Decode descriptor fetch is
+                                                               allowed.
+``CONTROL``           1        ``SOFT_RESET``          W1S     Writing 1 starts a soft
+                                                               reset of the decode
+                                                               direction. Reads 1 until it
+                                                               has ended, then clears
+                                                               itself.
+``STATUS``            0        ``BUSY``                RO      Decode descriptors wait in
+                                                               the ring while
+                                                               ``CONTROL.ENABLE`` is set
+                                                               and the ring is not halted,
+                                                               a decode descriptor read is
+                                                               outstanding, a fetched
+                                                               decode descriptor has no
+                                                               posted completion yet, or a
+                                                               burst of the decode
+                                                               direction is outstanding on
+                                                               either master.
+``STATUS``            1        ``SRST``                RO      A decode soft reset is in
+                                                               progress (same as
+                                                               ``CONTROL.SOFT_RESET``).
+``STATUS``            2        ``RING_HALTED``         RO      Decode descriptor fetch
+                                                               stopped on a read error.
+                                                               Cleared by a decode soft
+                                                               reset.
+``STATUS``            3        ``CMPL_WRITE_ERR``      RO      A decode completion write
+                                                               had an error response.
+                                                               Sticky, cleared by a decode
+                                                               soft reset or a hard reset.
+``STATUS``            4        ``ENC_BUSY``            RO      Encode descriptors wait in
+                                                               the ring while
+                                                               ``ENC_CONTROL.ENABLE`` is
+                                                               set and the ring is not
+                                                               halted, an encode read or
+                                                               write burst is outstanding,
+                                                               or a fetched encode
+                                                               descriptor has no posted
+                                                               completion yet.
+``STATUS``            5        ``ENC_SRST``            RO      An encode soft reset is in
+                                                               progress (same as
+                                                               ``ENC_CONTROL.SOFT_RESET``).
+``STATUS``            6        ``ENC_RING_HALTED``     RO      Encode descriptor fetch
+                                                               stopped on a read error.
+                                                               Cleared by an encode soft
+                                                               reset.
+``STATUS``            7        ``ENC_CMPL_WRITE_ERR``  RO      An encode completion write
+                                                               had an error response.
+                                                               Sticky, cleared by an
+                                                               encode soft reset or a hard
+                                                               reset.
+``ENC_CONTROL``       0        ``ENABLE``              RW      Encode descriptor fetch is
+                                                               allowed.
+``ENC_CONTROL``       1        ``SOFT_RESET``          W1S     Writing 1 starts a soft
+                                                               reset of the encode
+                                                               direction. Reads 1 until it
+                                                               has ended, then clears
+                                                               itself.
+``DESC_SIZE``         16:0     ``SIZE``                RW      Entries, 1 to 65536. A
+                                                               write of 0 or of a value
+                                                               above 65536 is ignored.
+``CMPL_SIZE``         16:0     ``SIZE``                RW      As ``DESC_SIZE``.
+``DESC_PROD``         15:0     ``INDEX``               RW      Next entry software will
+                                                               fill.
+``DESC_CONS``         15:0     ``INDEX``               RO      Next entry to fetch.
+``CMPL_PROD``         15:0     ``INDEX``               RO      Next entry to be written.
+``CMPL_CONS``         15:0     ``INDEX``               RW      Next entry software will
+                                                               read.
+``ENC_DESC_SIZE``     16:0     ``SIZE``                RW      As ``DESC_SIZE``.
+``ENC_CMPL_SIZE``     16:0     ``SIZE``                RW      As ``DESC_SIZE``.
+``ENC_DESC_PROD``     15:0     ``INDEX``               RW      Next encode entry software
+                                                               will fill.
+``ENC_DESC_CONS``     15:0     ``INDEX``               RO      Next encode entry to fetch.
+``ENC_CMPL_PROD``     15:0     ``INDEX``               RO      Next encode completion
+                                                               entry to be written.
+``ENC_CMPL_CONS``     15:0     ``INDEX``               RW      Next encode completion
+                                                               entry software will read.
+``IRQ_STATUS``        0        ``CMPL``                W1C     ``CMPL_PROD`` advanced.
+``IRQ_STATUS``        1        ``TAG_DROP``            W1C     A packet was dropped for a
+                                                               wrong tag.
+``IRQ_STATUS``        2        ``RING_HALT``           W1C     Descriptor fetch halted on
+                                                               a read error.
+``IRQ_STATUS``        3        ``CMPL_WRITE_ERR``      W1C     A completion write had an
+                                                               error response.
+``IRQ_STATUS``        4        ``DEADLINE``            W1C     ``CMPL_PROD`` advanced past
+                                                               a completion with
+                                                               deadline_miss.
+``IRQ_STATUS``        5        ``ENC_CMPL``            W1C     ``ENC_CMPL_PROD`` advanced.
+``IRQ_STATUS``        6        ``ENC_RING_HALT``       W1C     Encode descriptor fetch
+                                                               halted on a read error.
+``IRQ_STATUS``        7        ``ENC_CMPL_WRITE_ERR``  W1C     An encode completion write
+                                                               had an error response.
+``IRQ_STATUS``        8        ``HARQ_ACC``            W1C     ``CMPL_PROD`` advanced past
+                                                               a completion with
+                                                               harq_acc_err.
+``IRQ_ENABLE``        8:0      ``ENABLE``              RW      One enable per cause, same
+                                                               bit positions.
+``TIME``              31:0     ``TIME``                RW      Increments by one in every
+                                                               cycle and wraps from
+                                                               0xFFFFFFFF to 0. A write
+                                                               loads the merged value,
+                                                               which the next cycle
+                                                               reads; the count goes on
+                                                               from it. Reset only by
+                                                               ``i_rst_n``.
+``BUDGET_RESERVE``    15:0     ``CYCLES``              RW      See Iteration budget.
+``ITER_CYCLES0``      15:0     ``CYCLES``              RO      Cycles from the first issue
+                                                               of the core's most recent
+                                                               full iteration that was
+                                                               followed by another
+                                                               iteration of the same block
+                                                               to the first issue of that
+                                                               next iteration, saturating
+                                                               at 0xFFFF. Status only,
+                                                               never used by the budget.
+                                                               Kept by a soft reset.
+``HARQ_BASE_HI(n)``   19:0     ``PAGE``                RW      Bits 51:32 of the base
+                                                               page. Bits 31:20 read 0.
+``HARQ_LIMIT_LO(n)``  31:0     ``PAGE``                RW      Bits 31:0 of the inclusive
+                                                               limit page. Resets to
+                                                               0xFFFFFFFF for window 0 and
+                                                               to 0 for the others.
+``HARQ_LIMIT_HI(n)``  19:0     ``PAGE``                RW      Bits 51:32 of the limit
+                                                               page. Resets to 0xFFFFF for
+                                                               window 0 and to 0 for the
+                                                               others. Bits 31:20 read 0.
+``HARQ_CTRL(n)``      0        ``ENABLE``              RW      Checks against window n can
+                                                               pass. Resets to 1 for
+                                                               window 0 and to 0 for the
+                                                               others.
+``HARQ_CTRL(n)``      15:8     ``COUNT``               RO      Jobs of cell n that passed
+                                                               their check and still have
+                                                               HARQ traffic.
+====================  =======  ======================  ======  ===========================
 
 A write of a producer or consumer index (``DESC_PROD``, ``CMPL_CONS``,
 ``ENC_DESC_PROD``, ``ENC_CMPL_CONS``) with a value not below its ring's
@@ -500,6 +541,7 @@ Counter                 Increments by one
 ``ERR_WRITE``           when ``CMPL_PROD`` advances past a completion with out_err or
                         soft_err or past one whose own write had an error response, by two
                         when both hold
+``ERR_HARQ_ACC``        when ``CMPL_PROD`` advances past a completion with harq_acc_err
 ``PERF_BLOCKS``         when the per-block status of a code block reaches the completion
                         logic
 ``PERF_ITERS``          as each iteration or pre-iteration of a code block ends, by two when
@@ -598,7 +640,8 @@ Byte       Bits    Field                   Meaning
 20-23      31:0    ``deadline``            Absolute ``TIME`` by which the job's code
                                            blocks should end (see Iteration budget).
 24-31      63:0    ``out_addr``            Output address, 64-byte aligned.
-32-39      63:0    ``harq_addr``           HARQ buffer address, 64-byte aligned when
+32-39      63:0    ``harq_addr``           Offset of the HARQ buffer in the window of
+                                           ``harq_cell``, 64-byte aligned when
                                            ``harq_en`` is set.
 40-47      63:0    ``cookie``              Returned in the completion.
 48         0       ``budget_en``           Iteration budget on for this job.
@@ -609,13 +652,15 @@ Byte       Bits    Field                   Meaning
                                            the same slot hold.
 52         0       ``soft_en``             Soft-output export on for this job.
 52         1       ``soft_mode``           0 for APP values, 1 for extrinsic values.
+53         3:0     ``harq_cell``           Cell whose HARQ window holds the buffer, 0 to
+                                           15 (see HARQ partitioning).
 56-63      63:0    ``soft_addr``           Soft-output address, 64-byte aligned when
                                            ``soft_en`` is set.
 =========  ======  ======================  =============================================
 
-Bytes 53 to 55 are reserved, and so are the bits of bytes 3 to 11, 48, 49,
-51 and 52 not listed. The block ignores them. ``harq_flush`` and ``ndi`` are ignored when
-``harq_en`` is 0. ``deadline`` and ``min_iter`` are ignored when
+Bytes 54 and 55 are reserved, and so are the bits of bytes 3 to 11, 48, 49,
+51, 52 and 53 not listed. The block ignores them. ``harq_flush``, ``ndi``,
+``harq_cell`` and ``harq_addr`` are ignored when ``harq_en`` is 0. ``deadline`` and ``min_iter`` are ignored when
 ``budget_en`` is 0, and ``soft_mode`` and ``soft_addr`` when ``soft_en``
 is 0. ``slot`` and ``slot_blocks_after`` set the waiting
 count of the slot whatever ``budget_en`` (see Iteration budget), so a job
@@ -866,8 +911,9 @@ any of these holds:
 between transmissions does not flush. Keep them the same for every
 transmission of a transport block, or set ``harq_flush``.
 
-Otherwise each block uses its stored map. After a flush every stored map
-counts as 0. The combined value of position p is sat127(stored + new),
+Otherwise each block uses its stored map. Map bits above the graph's last
+CB column (bits 66 to 127 for BG1, 50 to 127 for BG2) are ignored, and
+written back as 0. After a flush every stored map counts as 0. The combined value of position p is sat127(stored + new),
 where stored is the decoded stored value (0 for a column not in the stored
 map) and new is the soft value (0 for a column not received now, and 0 at
 the positions at or above Ncb of the column that holds position Ncb - 1).
@@ -932,12 +978,133 @@ data read, as the table shows, but stops no write.
      - Issued bursts complete, no new burst is issued, and the header stays UPDATING.
 
 A HARQ buffer is busy from the moment its transport block enters the HARQ
-unit until write 6 has its response, or, when write 6 is not made, until
-the last write issued has its response. A later descriptor that names the
+unit until the transport block has nothing left on either HARQ channel:
+every header and data read has returned its last beat, no further read is
+due, and every write issued has its response. Without an error response
+this is the response of write 6. After an error response on write 2 the
+stored-data reads of the later code blocks still run, and the buffer stays
+busy until the last of them has returned. A later descriptor that names the
 same buffer waits until the buffer is no longer busy before any of its own
 transactions, header read included, so it reads what the earlier
 transport block wrote. Because transport blocks pass the HARQ unit in order,
 the wait also holds back every later transport block.
+
+HARQ partitioning
+-----------------
+
+The HARQ memory is shared by the cells that the block serves. Each cell's
+software owns one window of it, and its descriptors name HARQ buffers by
+their offset within that window. The block forms the HARQ address from the
+window and refuses any job whose buffer would reach outside it, so a wrong
+offset or size, or a stale window, can never make a job read or overwrite
+soft buffers outside the window that its descriptor names.
+
+The cell field of a descriptor is trusted. One descriptor ring serves every
+cell, and the driver that writes it must name the job's own cell. A
+descriptor that names another cell's window reaches that window like a job
+of that cell.
+
+Windows
+~~~~~~~
+
+There are ``HARQ_CELLS`` windows. Window n covers the bytes from
+base × 4096 to limit × 4096 + 4095, with base and limit the 52-bit page
+numbers of ``HARQ_BASE_LO(n)``/``HARQ_BASE_HI(n)`` and
+``HARQ_LIMIT_LO(n)``/``HARQ_LIMIT_HI(n)``, so its size is
+(limit - base + 1) × 4096 bytes. ``HARQ_CTRL(n).ENABLE`` lets checks against
+it pass, and ``HARQ_CTRL(n).COUNT`` holds the number of jobs of cell n that
+passed their check and still have HARQ traffic. After ``i_rst_n`` window 0
+covers the whole 64-bit address space (base 0, limit 2^52 - 1) and is
+enabled, and every other window has base and limit 0 and is disabled. So a
+descriptor whose ``harq_cell`` is 0 runs as in earlier releases, with
+``harq_addr`` as the absolute address. The windows and enables are
+configuration, and neither soft reset changes them.
+
+Check
+~~~~~
+
+Once per transport block, after the derivation of a legal descriptor with
+``harq_en`` set, the job is checked against the window of its
+``harq_cell``. Its footprint is the size of its HARQ buffer, 2560 + C S
+bytes (see Buffer layout). The job passes when all of these hold:
+
+* ``harq_cell`` is below ``HARQ_CELLS``;
+* ``HARQ_CTRL(harq_cell).ENABLE`` is 1;
+* ``harq_addr`` + footprint is at most the window's size, computed in
+  65 bits so that no sum wraps.
+
+A job that passes adds 1 to the count of its cell, and base × 4096 +
+``harq_addr`` replaces ``harq_addr`` for everything that follows: the HARQ
+transactions and the busy rule use this absolute address, so two cells that
+use the same offset never wait for each other. Because every base is 4 KB
+aligned, bursts are cut exactly as for the offset alone. An illegal
+descriptor reports desc_err and is not checked, and a job without
+``harq_en`` is not checked.
+
+A job that fails its check is not decoded and causes no HARQ, output or
+soft-output traffic. Its packet is taken from the stream and dropped up to
+TLAST whatever its length, without len_err, as for an illegal descriptor.
+Its completion reports harq_acc_err alone, with C, the iteration sum and
+the end time 0. ``ERR_HARQ_ACC`` counts it and ``IRQ_STATUS.HARQ_ACC`` is
+set when ``CMPL_PROD`` advances past it. A window is at least one page, so
+a job whose footprint is larger than its window always fails.
+
+In-flight count
+~~~~~~~~~~~~~~~
+
+The count that a job took at its check is given back when its transport
+block has nothing left on either HARQ channel, which is also when its
+buffer stops being busy (see HARQ transactions): every header and data
+read has returned its last beat, no further read is due, and every write
+issued has its response. The HARQ unit reports the transport block's
+outcome to the completion logic at that point or later, so when a
+completion has been posted, the count of its job has been given back. A
+decode soft reset clears every count, because it waits for every HARQ burst
+and clears the HARQ unit. An encode soft reset leaves the counts.
+
+Window writes
+~~~~~~~~~~~~~
+
+The partition unit decides every write of a window register, and the B
+response is offered once it has. A written value is merged with the
+register's old bytes by the strobes, as for every register, and the rules
+below apply to the merged value.
+
+===========================================  ==========================================
+Write                                        Taken when
+===========================================  ==========================================
+``HARQ_BASE_LO(n)``, ``HARQ_BASE_HI(n)``,    ``ENABLE`` of cell n is 0 and its count is
+``HARQ_LIMIT_LO(n)``, ``HARQ_LIMIT_HI(n)``   0, whatever the strobes and data
+``HARQ_CTRL(n)`` with ``ENABLE`` 0           always (a disable)
+``HARQ_CTRL(n)`` with ``ENABLE`` 1 while     limit is not below base, and window n
+``ENABLE`` is 0 (an enable)                  overlaps no other window whose ``ENABLE``
+                                             is 1 or whose count is not 0
+``HARQ_CTRL(n)`` with ``ENABLE`` 1 while     always, with no change
+``ENABLE`` is 1, or without byte 0's strobe
+===========================================  ==========================================
+
+Two windows overlap when each one's base is at most the other's limit. A
+write that is not taken changes nothing and gets SLVERR. So a window never
+moves, shrinks or comes to overlap another while a job that was checked
+against it still has HARQ traffic. A disable takes effect for every later
+check, and jobs already checked go on and complete. A disabled window whose
+count is not 0 still blocks an enable of any window that overlaps it,
+because its checked jobs may still read and write it.
+
+To move a window, disable it, wait until its ``COUNT`` reads 0, write its
+base and limit, and enable it again. A ``COUNT`` of a job that has passed
+its check is visible to a read that starts after the check, so you can poll
+``COUNT`` to learn that a posted job has been checked.
+
+Order of checks and writes
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The partition unit takes checks and window writes one at a time. A check
+sees every window write decided before it and none decided after it, and a
+write is decided against counts that include every job that passed a
+check before it. When a check and a write meet, which of them is decided
+first is free. Checks are made in descriptor order, during the derivation,
+so they add no cycle per code block.
 
 Channel values
 --------------
@@ -1332,6 +1499,8 @@ Byte         Bits     Content
                       (``CST_SOFT_ERR``)
 3            7:0      C, 0 on desc_err
 4-5          15:0     Sum of the blocks' iteration counts
+6            0        harq_acc_err, the job failed its HARQ window check
+                      (``CST_HARQ_ACC_ERR``)
 8-15         63:0     cookie
 16-19        31:0     End time: the latest end time among the blocks (that of block
                       C - 1), for every job with C > 0, whatever ``budget_en``
@@ -1343,7 +1512,8 @@ Byte         Bits     Content
 Every other byte is 0, including the bytes 64 + r of
 blocks r >= C and the budget-stop bits of blocks r >= C. A completion with
 desc_err has only the tag, bit 0 of byte 2 and the cookie set, so its C,
-iteration sum and end time are 0.
+iteration sum and end time are 0. A completion with harq_acc_err has only
+the tag, bit 0 of byte 6 and the cookie set.
 
 The end time of a block is the ``TIME`` value in the cycle in which the
 output unit accepts the block's last decoded column. A block is late when
@@ -1359,6 +1529,10 @@ Condition                                      Response
 Illegal descriptor                             No decode, no HARQ or output traffic.
                                                The packet is dropped, and the
                                                completion reports desc_err.
+Legal descriptor that fails its HARQ window    As for an illegal descriptor, but the
+check                                          completion reports harq_acc_err.
+Refused HARQ window register write             Nothing changes, and the write gets
+                                               SLVERR.
 Packet tag differs from the head descriptor's  The packet is dropped up to TLAST,
                                                counted in ``ERR_TAG`` and reported in
                                                ``IRQ_STATUS.TAG_DROP``.
@@ -1596,9 +1770,11 @@ Indices cleared          ``DESC_PROD``, ``DESC_CONS``,           ``ENC_DESC_PROD
 Status bits cleared      ``RING_HALTED``, ``CMPL_WRITE_ERR``     ``ENC_RING_HALTED``,
                                                                  ``ENC_CMPL_WRITE_ERR``
 Other state cleared      HARQ busy state, waiting count of       none
-                         every slot
+                         every slot, in-flight count of every
+                         cell
 Kept                     ``CONTROL.ENABLE``, decode ring bases   ``ENC_CONTROL.ENABLE``, encode ring
-                         and sizes                               bases and sizes
+                         and sizes, HARQ windows and enables     bases and sizes, HARQ windows,
+                                                                 enables and counts
 =======================  ======================================  ======================================
 
 The stream intake's in-packet flag survives the decode soft reset, so a
@@ -1664,7 +1840,15 @@ Concurrent requests
    * - Full completion ring
      - Completions wait, the pipeline backs up to the LLR stream (TREADY low) and nothing is lost.
    * - Two descriptors naming the same HARQ buffer
-     - The second waits, header read included, until the first's last HARQ write has its response.
+     - The second waits, header read included, until the first's transport block has nothing left on either HARQ channel (see HARQ transactions).
+   * - Window register write while a job of the same cell is being checked
+     - The order is free. The check sees the window wholly before or wholly after the write, and the write is decided against a count that includes the job if it passed.
+   * - Disable of a cell while its checked jobs are still in flight
+     - Taken at once. The checked jobs combine and complete as usual, and every later check of the cell fails. The count falls as they finish.
+   * - Base or limit write, or an enable, while a job in flight holds a count
+     - A base or limit write of the job's own cell, and an enable of a window that overlaps the job's window, are refused with SLVERR.
+   * - Count given back in the cycle a check of the same cell passes
+     - Both apply, so the count is unchanged.
    * - Ring index write of a direction during its own soft reset
      - Ignored, so the indices stay cleared. Every other write is accepted and applied at once.
    * - ``DESC_PROD`` or ``CMPL_CONS`` write during an encode soft reset, ``ENC_DESC_PROD`` or ``ENC_CMPL_CONS`` write during a decode soft reset
