@@ -21,6 +21,9 @@ module ym_tb
   localparam logic [31:0] ENC_IRQ_BITS = (32'(1) << IRQ_ENC_CMPL) | (32'(1) << IRQ_ENC_RING_HALT) |
       (32'(1) << IRQ_ENC_CMPL_WRITE_ERR);
   localparam int unsigned OTHER_CAUSE_WAIT = 16;
+  localparam longint unsigned READ_HOLD_WAIT = 50_000;
+  localparam int unsigned READ_HOLD_DECIDE = 16;
+  localparam int unsigned READ_HOLD_RELEASE = 8;
 
   logic i_clk;
   logic i_rst_n;
@@ -337,6 +340,7 @@ module ym_tb
 
   // Soft-reset window bookkeeping
   bit srst_watch = 0;
+  bit desc_wait = 0;
   longint unsigned srst_first_ready = '1;
 
   // Host bursts by kind: descriptor reads, output writes and completion writes
@@ -598,9 +602,20 @@ module ym_tb
 
   // Record address offers that start a new burst of the decode direction during its soft reset.
   // An offer in the first quiesce cycle, which is also the cycle of the B response, was decided
-  // before the reset and is allowed.
+  // before the reset and is allowed. Descriptor reads are kept apart with every cycle of the host
+  // read port, because one decided before the reset may wait in the read arbiter.
+  typedef struct {
+    longint unsigned cycle;
+    bit valid;
+    logic [AXI_ID_W-1:0] id;
+    bit ready;
+  } host_ar_t;
+
   logic [3:0] master_pending_q;
   longint unsigned srst_burst_cycles[$];
+  longint unsigned srst_desc_cycles[$];
+  host_ar_t srst_ar_trace[$];
+  bit srst_trace = 0;
 
   always @(posedge i_clk) begin
     logic [3:0] valid;
@@ -614,7 +629,10 @@ module ym_tb
       o_m_axi_harq_arvalid
     };
     ready = {i_m_axi_host_awready, i_m_axi_host_arready, i_m_axi_harq_awready, i_m_axi_harq_arready};
-    if (srst_watch && (decode & ~master_pending_q) != '0) srst_burst_cycles.push_back(cycle);
+    if (srst_watch && (decode & ~master_pending_q & 4'b1011) != '0) srst_burst_cycles.push_back(cycle);
+    if (srst_watch && decode[2] && !master_pending_q[2]) srst_desc_cycles.push_back(cycle);
+    if (srst_trace)
+      srst_ar_trace.push_back('{cycle, o_m_axi_host_arvalid, o_m_axi_host_arid, i_m_axi_host_arready});
     master_pending_q <= i_rst_n ? valid & ~ready : '0;
   end
 
@@ -752,6 +770,8 @@ module ym_tb
     if (time_each_job && !serial) note_error("time_each_job needs serial 1");
     if (cfg.need("budget_reserve") > 64'hFFFF) note_error("budget_reserve does not fit 16 bits");
     if (soft_reset_requested() && serial) note_error("a soft reset needs serial 0");
+    desc_wait = cfg.get("soft_reset_desc_wait", 0) != 0;
+    if (desc_wait && !cfg.has("soft_reset_at_desc_ar")) note_error("soft_reset_desc_wait needs soft_reset_at_desc_ar");
     if (int'(cfg.has(
             "soft_reset_at_beat"
         )) + int'(cfg.has(
@@ -1331,6 +1351,26 @@ module ym_tb
 
   // Soft reset while the last job before it has a host burst open: its descriptor read, an output
   // write or its completion write. The jobs before it complete first.
+  // Hold the host read port on an encode payload read, so that a descriptor read decided next
+  // waits behind it in the read arbiter. The hold ends in the quiesce (soft_reset_open).
+  task automatic hold_host_reads();
+    longint unsigned start;
+    bit held;
+    start = cycle;
+    held = 0;
+    while (!held && cycle - start < READ_HOLD_WAIT) begin
+      @(posedge i_clk);
+      if (o_m_axi_host_arvalid && o_m_axi_host_arid == HOST_ID_PAYLOAD) begin
+        u_host_mem.ar_hold = 1;
+        repeat (3) @(posedge i_clk);
+        held = o_m_axi_host_arvalid && !i_m_axi_host_arready && o_m_axi_host_arid == HOST_ID_PAYLOAD;
+        if (!held) u_host_mem.ar_hold = 0;
+      end
+    end
+    if (held) $display("[tb] cycle %0d: host read port held on payload read at %h", cycle, o_m_axi_host_araddr);
+    else note_error($sformatf("no payload read to hold the host read port on within %0d cycles", READ_HOLD_WAIT));
+  endtask
+
   task automatic host_soft_reset_trigger();
     int unsigned first;
     longint unsigned pause;
@@ -1344,9 +1384,14 @@ module ym_tb
       $display("[tb] cycle %0d: %0d jobs submitted, waiting for their completions", cycle, first);
       while (cmpl_cycles.size() < first) @(posedge i_clk);
     end
+    if (desc_wait) hold_host_reads();
     u_regs.write_ok(REG_DESC_PROD, num_jobs % desc_size);
     submitted = num_jobs;
-    if (cfg.has("soft_reset_at_desc_ar")) begin
+    if (desc_wait) begin
+      $display("[tb] cycle %0d: %0d jobs submitted, soft reset while descriptor read %0d waits", cycle, num_jobs,
+               cfg.get("soft_reset_at_desc_ar", 0));
+      repeat (READ_HOLD_DECIDE) @(posedge i_clk);
+    end else if (cfg.has("soft_reset_at_desc_ar")) begin
       $display("[tb] cycle %0d: %0d jobs submitted, soft reset at descriptor read %0d", cycle, num_jobs,
                cfg.get("soft_reset_at_desc_ar", 0));
       while (desc_ar_count < cfg.get("soft_reset_at_desc_ar", 0)) @(posedge i_clk);
@@ -1374,7 +1419,9 @@ module ym_tb
   // The burst that the case names must still be open when the slave takes the CONTROL write
   function automatic void check_host_soft_reset();
     if (!srst_taken) note_error("the CONTROL write of the soft reset was not seen at the slave");
-    else if (cfg.has("soft_reset_at_desc_ar") && srst_desc_open == 0)
+    else if (desc_wait && desc_ar_count >= cfg.get("soft_reset_at_desc_ar", 0))
+      note_error("the held descriptor read was accepted before the soft reset was requested");
+    else if (!desc_wait && cfg.has("soft_reset_at_desc_ar") && srst_desc_open == 0)
       note_error("no descriptor read open when the soft reset was requested");
     else if (cfg.has("soft_reset_at_out_aw") && srst_out_open == 0)
       note_error("no output write open when the soft reset was requested");
@@ -1402,6 +1449,53 @@ module ym_tb
       note_error($sformatf("no kernel-only side beside a held output within %0d cycles", KERNEL_ONLY_WAIT));
   endtask
 
+  // A descriptor read first offered after the first quiesce cycle was decided before the reset only
+  // if it waited in the read arbiter from then on. The port then shows an encode read in every
+  // cycle before it, and round robin grants no encode source twice meanwhile. The fetch has one
+  // request open at a time, so at most one such read can appear.
+  function automatic void check_desc_offers(longint unsigned first, longint unsigned last);
+    int unsigned late;
+    late = 0;
+    foreach (srst_desc_cycles[i]) begin
+      longint unsigned at;
+      bit covered;
+      bit blocked;
+      bit twice;
+      int unsigned grants;
+      bit granted[2**AXI_ID_W];
+      at = srst_desc_cycles[i];
+      if (at <= first || at > last) continue;
+      late++;
+      blocked = 1;
+      twice = 0;
+      covered = 0;
+      grants = 0;
+      granted = '{default: 0};
+
+      // Follow the port from the first quiesce cycle up to the offer
+      foreach (srst_ar_trace[k]) begin
+        if (srst_ar_trace[k].cycle == first) covered = 1;
+        if (srst_ar_trace[k].cycle < first || srst_ar_trace[k].cycle >= at) continue;
+        if (!srst_ar_trace[k].valid || !(srst_ar_trace[k].id inside {HOST_ID_ENC_DESC, HOST_ID_PAYLOAD})) begin
+          blocked = 0;
+        end else if (srst_ar_trace[k].ready) begin
+          if (granted[srst_ar_trace[k].id]) twice = 1;
+          granted[srst_ar_trace[k].id] = 1;
+          grants++;
+        end
+      end
+      if (late > 1 || !covered || !blocked || twice)
+        note_error($sformatf("new descriptor read offered in cycle %0d, during the soft reset", at));
+      else
+        $display(
+            "[tb] cycle %0d: descriptor read decided before the soft reset offered %0d cycles after the quiesce began, behind %0d encode reads",
+            at, at - first, grants);
+    end
+    srst_desc_cycles.delete();
+    srst_ar_trace.delete();
+    if (desc_wait && late == 0) note_error("no descriptor read waited in the read arbiter through the first quiesce cycle");
+  endfunction
+
   // Soft reset with the slave open: the request and then the same write in every cycle the slave
   // takes one, with reads that show the end. At a host burst that write is DESC_PROD, ignored
   // while the reset lasts and applied from the first cycle after it, so its value differs from
@@ -1426,12 +1520,22 @@ module ym_tb
       value = 32'(cfg.get("soft_reset_held_value", 0));
     end
     u_regs.stream_stop = 0;
+    srst_ar_trace.delete();
+    srst_trace = 1;
     fork
       u_regs.write_stream(REG_CONTROL, 32'h3, addr, value);
       begin
         while (u_regs.stream_answered.size() == 0) @(posedge i_clk);
         srst_first_ready = '1;
         srst_watch = 1;
+        if (desc_wait) begin
+          fork
+            begin
+              repeat (READ_HOLD_RELEASE) @(posedge i_clk);
+              u_host_mem.ar_hold = 0;
+            end
+          join_none
+        end
         if (host_soft_reset()) begin
           check_host_soft_reset();
           u_llr_src.pause_at = -1;
@@ -1451,6 +1555,8 @@ module ym_tb
                    ));
     end
     srst_burst_cycles.delete();
+    srst_trace = 0;
+    check_desc_offers(u_regs.stream_answered[0], last_busy_ar);
     $display("[tb] soft reset: %0d writes of register %h = %h, %0d index reads inside the reset",
              u_regs.stream_taken.size() - 1, addr, value, inside_reads);
   endtask

@@ -63,6 +63,9 @@ module ym_tb_axi_mem
   int soft_id = -1;
   bit trace = 0;
 
+  // Holds ARREADY low while set, on top of backpressure
+  bit ar_hold = 0;
+
   // IDs whose bursts are counted apart, each with its own error list, and the percent of
   // choices in which a read beat or write response of another ID overtakes the oldest one
   bit id_apart[2**AXI_ID_W];
@@ -412,7 +415,7 @@ module ym_tb_axi_mem
           !withhold_write();
       o_wready <= (w_queue.size() < int'(max_outstanding * AXI_MAX_BURST)) && !withhold() &&
           !withhold_write();
-      o_arready <= (reads_open < max_outstanding) && !withhold();
+      o_arready <= (reads_open < max_outstanding) && !withhold() && !ar_hold;
     end
   end
 

@@ -763,6 +763,8 @@ class CaseBuilder:
         burst = int(where.get("burst", 1))
         if kind not in ("fetch", "output", "completion", "soft", "drain"):
             raise ValueError("soft_reset at_host kind must be fetch, output, completion, soft or drain")
+        if where.get("wait") and kind != "fetch":
+            raise ValueError("soft_reset at_host wait goes with kind fetch")
         if any(j.spec.get("complete") for j in self.main):
             raise ValueError("soft_reset at_host completes the jobs before the last one by itself")
         before, target = self.main[:-1], self.main[-1]
@@ -780,6 +782,8 @@ class CaseBuilder:
             # Its read data is dropped, so the job never starts
             self.sent_main = list(before)
             self.soft_reset_lines.append(f"soft_reset_at_desc_ar {len(self.main)}")
+            if where.get("wait"):
+                self.soft_reset_lines.append("soft_reset_desc_wait 1")
             self.log.append(f"job {target.index} tag {target.desc.tag:#06x}: soft reset during "
                             "its descriptor fetch")
             self.completions_before_reset = len(before)
