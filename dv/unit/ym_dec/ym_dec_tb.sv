@@ -5,6 +5,7 @@ module ym_dec_tb #(
   parameter string NAME = "ym_dec"
 );
   import ym_pkg::*;
+  import ym_unit_vec_pkg::*;
   import ym_bg_pkg::*;
 
   localparam int unsigned Z_MAX = 384;
@@ -189,8 +190,7 @@ module ym_dec_tb #(
   task automatic load_budget(input string path);
     int fd;
     int code;
-    fd = $fopen(path, "r");
-    if (fd == 0) $fatal(1, "cannot open %s", path);
+    fd = open_vectors(path);
     code = $fscanf(fd, "%d", num_budget);
     if (code != 1 || num_budget > int'(MAX_BUDGET)) $fatal(1, "bad block count in %s", path);
     for (int b = 0; b < num_budget; b++) begin
@@ -216,8 +216,7 @@ module ym_dec_tb #(
   task automatic load_soft(input string path);
     int fd;
     int code;
-    fd = $fopen(path, "r");
-    if (fd == 0) $fatal(1, "cannot open %s", path);
+    fd = open_vectors(path);
     code = $fscanf(fd, "%d", num_soft);
     if (code != 1 || num_soft > int'(MAX_SOFT) || soft_base + num_soft > int'(MAX_BLOCKS))
       $fatal(1, "bad block count in %s", path);
@@ -255,8 +254,7 @@ module ym_dec_tb #(
   task automatic load_vectors(input string path);
     int fd;
     int code;
-    fd = $fopen(path, "r");
-    if (fd == 0) $fatal(1, "cannot open %s", path);
+    fd = open_vectors(path);
     code = $fscanf(fd, "%d", num_blocks);
     if (code != 1 || num_blocks + int'(MAX_BUDGET) > int'(MAX_BLOCKS))
       $fatal(1, "bad block count in %s", path);

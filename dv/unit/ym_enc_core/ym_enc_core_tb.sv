@@ -4,6 +4,7 @@ module ym_enc_core_tb #(
   parameter int unsigned Z_MAX = 384
 );
   import ym_pkg::*;
+  import ym_unit_vec_pkg::*;
 
   localparam int unsigned WORD_BITS = ENC_SEG_BITS;
   localparam longint WATCHDOG = 3_000_000;
@@ -122,8 +123,7 @@ module ym_enc_core_tb #(
     string kind;
     test_c t;
     block_c b;
-    fd = $fopen(path, "r");
-    if (fd == 0) $fatal(1, "cannot open vector file %s", path);
+    fd = open_vectors(path);
     while ($fgets(
         line, fd
     )) begin

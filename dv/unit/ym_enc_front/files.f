@@ -1,4 +1,5 @@
 rtl/ym_pkg.sv
+dv/unit/common/ym_unit_vec_pkg.sv
 rtl/lib/ym_fifo.sv
 rtl/lib/ym_ring_wr.sv
 rtl/front/ym_srst.sv

@@ -2,6 +2,7 @@
 
 module ym_enc_front_tb;
   import ym_pkg::*;
+  import ym_unit_vec_pkg::*;
 
   localparam int unsigned Z_MAX = 384;
   localparam bit HARQ_COMPAND = 1'b0;
@@ -244,11 +245,8 @@ module ym_enc_front_tb;
     int n;
     string kind;
     test_c t;
-    fd = $fopen(path, "r");
-    if (fd == 0) $fatal(1, "cannot open vector file %s", path);
-    while ($fscanf(
-        fd, "%s", kind
-    ) == 1) begin
+    fd = open_vectors(path);
+    while (next_record(fd, kind)) begin
       case (kind)
         "T": begin
           t = new();
@@ -256,7 +254,7 @@ module ym_enc_front_tb;
                       t.cmpl_size, t.desc_base, t.cmpl_base, t.enable_delay, t.ar_pct, t.r_lat_min,
                       t.r_lat_max, t.ds_pct, t.done_lat, t.b_lat_min, t.b_lat_max, t.cons_lag_min,
                       t.cons_lag_max, t.free_order, t.reset_kind, t.reset_at);
-          if (n != 18) $fatal(1, "bad test line");
+          check_fields(n, 18, "test");
         end
         "D": begin
           job_c j;
@@ -267,7 +265,7 @@ module ym_enc_front_tb;
           n = $fscanf(fd, "%h %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d", j.raw, legal, j.c, j.kprime,
                       j.zc, j.ils, j.ncb, j.k0, j.e_lo, j.e_hi, j.num_lo, crc24, flags[0], flags[1],
                       flags[2], flags[3]);
-          if (n != 16) $fatal(1, "bad descriptor line");
+          check_fields(n, 16, "descriptor");
           j.legal = legal[0];
           j.crc24 = crc24[0];
           j.read_err = flags[0][0];
@@ -278,7 +276,7 @@ module ym_enc_front_tb;
           t.jobs.push_back(j);
         end
         "E": tests.push_back(t);
-        default: $fatal(1, "unknown vector line %s", kind);
+        default: unknown_record(kind);
       endcase
     end
     $fclose(fd);

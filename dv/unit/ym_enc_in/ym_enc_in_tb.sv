@@ -2,6 +2,7 @@
 
 module ym_enc_in_tb;
   import ym_pkg::*;
+  import ym_unit_vec_pkg::*;
 
   localparam int unsigned Z_MAX = 384;
   localparam int unsigned MAX_OUT = ENC_PAYLOAD_BURSTS;
@@ -164,30 +165,27 @@ module ym_enc_in_tb;
     test_c t;
     job_c j;
     int beat;
-    fd = $fopen(path, "r");
-    if (fd == 0) $fatal(1, "cannot open vector file %s", path);
-    while ($fscanf(
-        fd, "%s", kind
-    ) == 1) begin
+    fd = open_vectors(path);
+    while (next_record(fd, kind)) begin
       case (kind)
         "T": begin
           t = new();
           n = $fscanf(fd, "%s %d %d %d %d %d %d %d %d %d %d", t.name, t.ar_pct, t.r_pct, t.lat_min,
                       t.lat_max, t.cb_pct, t.blk_pct, t.hold_min, t.hold_max, t.srst_beats, t.rst_beats);
-          if (n != 11) $fatal(1, "bad test line");
+          check_fields(n, 11, "test");
         end
         "J": begin
           int nerr;
           j = new();
           n = $fscanf(fd, "%d %h %d %d %d %d %d %d %d %d %d", j.tag, j.addr, j.a, j.c, j.kprime, j.zc, j.bg2,
                       j.crc24, j.beats, j.exp_err, nerr);
-          if (n != 11) $fatal(1, "bad job line");
+          check_fields(n, 11, "job");
           j.ncols = j.bg2 ? BG2_INFO_COLS : BG1_INFO_COLS;
           for (int k = 0; k < nerr; k++) begin
             int burst_index;
             int beat_index;
             n = $fscanf(fd, "%s %d %d", kind, burst_index, beat_index);
-            if (n != 3 || kind != "X") $fatal(1, "bad error line");
+            check_line(n, 3, kind, "X", "error");
             j.err_burst.push_back(burst_index);
             j.err_beat.push_back(beat_index);
           end
@@ -195,19 +193,19 @@ module ym_enc_in_tb;
           for (beat = 0; beat < j.beats; beat++) begin
             logic [AXI_DATA_W-1:0] line;
             n = $fscanf(fd, "%s %h", kind, line);
-            if (n != 2 || kind != "M") $fatal(1, "bad memory line");
+            check_line(n, 2, kind, "M", "memory");
             j.mem[beat] = line;
           end
           for (int k = 0; k < j.c * j.ncols; k++) begin
             logic [Z_MAX-1:0] col;
             n = $fscanf(fd, "%s %h", kind, col);
-            if (n != 2 || kind != "K") $fatal(1, "bad column line");
+            check_line(n, 2, kind, "K", "column");
             j.cols.push_back(col);
           end
           t.jobs.push_back(j);
         end
         "E": tests.push_back(t);
-        default: $fatal(1, "unknown vector line %s", kind);
+        default: unknown_record(kind);
       endcase
     end
     $fclose(fd);

@@ -2,6 +2,7 @@
 
 module ym_enc_rm_tb;
   import ym_pkg::*;
+  import ym_unit_vec_pkg::*;
 
   localparam int unsigned Z_MAX = 384;
   localparam int unsigned LANES = ENC_SEG_BITS;
@@ -186,22 +187,19 @@ module ym_enc_rm_tb;
     job_c j;
     blk_c b;
     int beat;
-    fd = $fopen(path, "r");
-    if (fd == 0) $fatal(1, "cannot open vector file %s", path);
-    while ($fscanf(
-        fd, "%s", kind
-    ) == 1) begin
+    fd = open_vectors(path);
+    while (next_record(fd, kind)) begin
       case (kind)
         "T": begin
           t = new();
           n = $fscanf(fd, "%s %d %d %d %d %d %d %d %d %d", t.name, t.link_pct, t.aw_pct, t.w_pct, t.b_lat,
                       t.err_burst, t.srst_beats, t.core_lat, t.core_jitter, t.done_pct);
-          if (n != 10) $fatal(1, "bad test line");
+          check_fields(n, 10, "test");
         end
         "J": begin
           j = new();
           n = $fscanf(fd, "%d %h %d %d %d", j.tag, j.addr, j.g, j.num_cb, j.cut);
-          if (n != 5) $fatal(1, "bad job line");
+          check_fields(n, 5, "job");
           j.exp_bytes = new[(j.g + 511) / 512 * 64];
           j.after_reset = (t.srst_beats >= 0) && !j.cut;
           j.first_block = t.blocks.size();
@@ -211,15 +209,15 @@ module ym_enc_rm_tb;
         "X": begin
           logic [AXI_DATA_W-1:0] line;
           n = $fscanf(fd, "%h", line);
-          if (n != 1) $fatal(1, "bad beat line");
-          for (int k = 0; k < 64; k++) j.exp_bytes[beat*64+k] = line[8*k+:8];
+          check_fields(n, 1, "beat");
+          put_beat(j.exp_bytes, beat, line);
           beat++;
         end
         "B": begin
           int f[9];
           b = new();
           n = $fscanf(fd, "%d %d %d %d %d %d %d %d %d", f[0], f[1], f[2], f[3], f[4], f[5], f[6], f[7], f[8]);
-          if (n != 9) $fatal(1, "bad block line");
+          check_fields(n, 9, "block");
           b.ctx = '0;
           b.ctx.bg2 = f[0][0];
           b.ctx.zc = ZC_W'(f[1]);
@@ -235,12 +233,12 @@ module ym_enc_rm_tb;
           b.job = t.jobs.size() - 1;
           for (int w = 0; w < WORDS; w++) begin
             n = $fscanf(fd, "%s %h", kind, b.image[w]);
-            if (n != 2 || kind != "W") $fatal(1, "bad word line");
+            check_line(n, 2, kind, "W", "word");
           end
           t.blocks.push_back(b);
         end
         "E": tests.push_back(t);
-        default: $fatal(1, "unknown vector line %s", kind);
+        default: unknown_record(kind);
       endcase
     end
     $fclose(fd);

@@ -16,5 +16,5 @@ rtl/front/ym_harq_hdr_rd.sv
 rtl/front/ym_harq_seq.sv
 rtl/front/ym_harq_commit.sv
 rtl/front/ym_harq.sv
-dv/unit/ym_harq/ym_harq_tb_mem.sv
+dv/unit/common/ym_unit_axi_mem.sv
 dv/unit/ym_harq/ym_harq_tb.sv

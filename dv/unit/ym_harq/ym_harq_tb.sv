@@ -140,7 +140,7 @@ module ym_harq_tb;
     .i_m_axi_harq_rlast(rlast)
   );
 
-  ym_harq_tb_mem u_mem (
+  ym_unit_axi_mem u_mem (
     .i_clk(clk),
     .i_rst_n(rst_n),
     .i_awvalid(awvalid),

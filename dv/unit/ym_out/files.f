@@ -9,5 +9,5 @@ rtl/out/ym_out_pack.sv
 rtl/out/ym_crc_tb.sv
 rtl/out/ym_out_sel.sv
 rtl/out/ym_out.sv
-dv/unit/ym_out/ym_out_tb_mem.sv
+dv/unit/common/ym_unit_axi_mem.sv
 dv/unit/ym_out/ym_out_tb.sv

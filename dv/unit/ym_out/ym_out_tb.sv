@@ -194,7 +194,13 @@ module ym_out_tb;
     .i_m_axi_host_bresp(bresp)
   );
 
-  ym_out_tb_mem u_mem (
+  ym_unit_axi_mem #(
+    .READ(1'b0),
+    .MULTI_ID(1'b1),
+    .FULL_STROBES(1'b0),
+    .FILL(8'hA5),
+    .LAT_MAX(30)
+  ) u_mem (
     .i_clk(clk),
     .i_rst_n(rst_n),
     .i_awvalid(awvalid),
@@ -212,7 +218,20 @@ module ym_out_tb;
     .o_bvalid(bvalid),
     .i_bready(bready),
     .o_bid(bid),
-    .o_bresp(bresp)
+    .o_bresp(bresp),
+    .i_arvalid(1'b0),
+    .o_arready(),
+    .i_arid('0),
+    .i_araddr('0),
+    .i_arlen('0),
+    .i_arsize('0),
+    .i_arburst('0),
+    .o_rvalid(),
+    .i_rready(1'b0),
+    .o_rid(),
+    .o_rdata(),
+    .o_rresp(),
+    .o_rlast()
   );
 
   // Fixed attributes of the master port
@@ -782,14 +801,14 @@ module ym_out_tb;
       byte unsigned expected;
       for (int k = 0; k < 8; k++) expected[7-k] = j.stream[8*n+k];
       if (j.corrupt && n == 0) expected[7-3] = !expected[7-3];
-      if (u_mem.peek(j.out_addr + n) != expected) begin
+      if (u_mem.peek_byte(j.out_addr + n) != expected) begin
         if (bad < 5)
-          $error("tag %0d byte %0d: %h, expected %h", j.tag, n, u_mem.peek(j.out_addr + n), expected);
+          $error("tag %0d byte %0d: %h, expected %h", j.tag, n, u_mem.peek_byte(j.out_addr + n), expected);
         bad++;
       end
     end
     for (int unsigned n = bytes; n < ((bytes + 63) / 64) * 64; n++) begin
-      if (u_mem.peek(j.out_addr + n) != 8'hA5) begin
+      if (u_mem.peek_byte(j.out_addr + n) != 8'hA5) begin
         if (bad < 5) $error("tag %0d byte %0d past the block was written", j.tag, n);
         bad++;
       end
@@ -935,7 +954,7 @@ module ym_out_tb;
       job_t j;
       j = make_job(3 * 8400 - 24, 3, 8424, 384, 1'b0, place(3 * 8400));
       j.exp_err = 1'b1;
-      u_mem.err_beat = (j.out_addr >> 6) + 20;
+      u_mem.err_wr_beat = (j.out_addr >> 6) + 20;
       submit(j);
     end
     wait_all();

@@ -9,6 +9,6 @@ rtl/out/ym_out_pack.sv
 rtl/out/ym_crc_tb.sv
 rtl/out/ym_out_sel.sv
 rtl/out/ym_out.sv
-dv/unit/ym_out/ym_out_tb_mem.sv
+dv/unit/common/ym_unit_axi_mem.sv
 dv/unit/ym_out/ym_out_tb.sv
 dv/unit/ym_out_one/ym_out_one_tb.sv

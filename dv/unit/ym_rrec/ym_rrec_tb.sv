@@ -2,6 +2,7 @@
 
 module ym_rrec_tb;
   import ym_pkg::*;
+  import ym_unit_vec_pkg::*;
 
   localparam int unsigned Z_MAX = 384;
   localparam int unsigned WATCHDOG = 400000;
@@ -101,11 +102,8 @@ module ym_rrec_tb;
     string kind;
     int n;
     block_c b;
-    fd = $fopen(path, "r");
-    if (fd == 0) $fatal(1, "cannot open vector file %s", path);
-    while ($fscanf(
-        fd, "%s", kind
-    ) == 1) begin
+    fd = open_vectors(path);
+    while (next_record(fd, kind)) begin
       case (kind)
         "C": begin
           ym_cb_ctx_t c;

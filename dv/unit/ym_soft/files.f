@@ -1,4 +1,5 @@
 rtl/ym_pkg.sv
+dv/unit/common/ym_unit_vec_pkg.sv
 rtl/lib/ym_fifo.sv
 rtl/lib/ym_ram_1rw.sv
 rtl/lib/ym_ram_1r1w.sv

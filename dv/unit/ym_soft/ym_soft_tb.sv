@@ -2,6 +2,7 @@
 
 module ym_soft_tb;
   import ym_pkg::*;
+  import ym_unit_vec_pkg::*;
 
   localparam int unsigned Z_MAX = 384;
   localparam int unsigned DEC_CORES = 2;
@@ -162,22 +163,19 @@ module ym_soft_tb;
     job_c j;
     blk_c b;
     int beat;
-    fd = $fopen(path, "r");
-    if (fd == 0) $fatal(1, "cannot open vector file %s", path);
-    while ($fscanf(
-        fd, "%s", kind
-    ) == 1) begin
+    fd = open_vectors(path);
+    while (next_record(fd, kind)) begin
       case (kind)
         "T": begin
           t = new();
           n = $fscanf(fd, "%s %d %d %d %d %d %d %d %d", t.name, t.aw_pct, t.w_pct, t.b_lat, t.gap_pct,
                       t.err_burst, t.srst_beats, t.done_pct, t.dec_max);
-          if (n != 9) $fatal(1, "bad test line");
+          check_fields(n, 9, "test");
         end
         "J": begin
           j = new();
           n = $fscanf(fd, "%d %h %d %d %d %d", j.tag, j.addr, j.g, j.qm, j.num_cb, j.cut);
-          if (n != 6) $fatal(1, "bad job line");
+          check_fields(n, 6, "job");
           j.exp_bytes = new[(j.g + 63) / 64 * 64];
           j.after_reset = (t.srst_beats >= 0) && !j.cut;
           beat = 0;
@@ -186,7 +184,7 @@ module ym_soft_tb;
         "X": begin
           logic [AXI_DATA_W-1:0] line;
           n = $fscanf(fd, "%h", line);
-          for (int k = 0; k < 64; k++) j.exp_bytes[beat*64+k] = line[8*k+:8];
+          put_beat(j.exp_bytes, beat, line);
           beat++;
         end
         "B": begin
@@ -194,7 +192,7 @@ module ym_soft_tb;
           b = new();
           n = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d %d", f[0], f[1], f[2], f[3], f[4], f[5],
                       f[6], f[7], f[8], f[9], f[10], f[11]);
-          if (n != 12) $fatal(1, "bad block line");
+          check_fields(n, 12, "block");
           b.core = f[0];
           b.is_soft = f[1][0];
           b.ctx = '0;
@@ -214,14 +212,14 @@ module ym_soft_tb;
             int index;
             logic [Z_MAX*LLR_W-1:0] data;
             n = $fscanf(fd, "%s %d %h", kind, index, data);
-            if (n != 3 || kind != "K") $fatal(1, "bad column line");
+            check_line(n, 3, kind, "K", "column");
             b.col_index.push_back(index);
             b.col_data.push_back(data);
           end
           t.blocks.push_back(b);
         end
         "E": tests.push_back(t);
-        default: $fatal(1, "unknown vector line %s", kind);
+        default: unknown_record(kind);
       endcase
     end
     $fclose(fd);
