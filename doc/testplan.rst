@@ -831,6 +831,18 @@ write response have ended and only into a free entry of its ring.
        direction busy when the reset is requested, and two decode jobs
        after it, one an rv2 retransmission, decode.
      - passes
+   * - ``top-srst_desc_read_behind_enc``
+     - A decode soft reset while the descriptor read of the last decode job
+       waits in the read arbiter behind an encode payload read. The host
+       memory holds ``ARREADY`` low once a payload read is offered, the
+       testbench writes ``DESC_PROD`` for the last job and requests the
+       reset 16 cycles later, and the hold ends 8 cycles into the quiesce.
+       The descriptor read must appear after the first quiesce cycle, with
+       an encode read on the port in every cycle before it and no encode
+       source granted twice meanwhile, and the case fails unless it does.
+       Its data is discarded, and the two jobs after the reset decode while
+       eight encode jobs run on and complete.
+     - passes
    * - ``top-enc_throughput``, ``top-enc_throughput_all_ext``,
        ``top-enc_dec_throughput``, ``top-enc_latency``,
        ``top-enc_repetition_heavy``

@@ -1,5 +1,6 @@
 rtl/ym_pkg.sv
 dv/unit/common/ym_unit_vec_pkg.sv
+dv/unit/common/ym_unit_mem_pkg.sv
 rtl/lib/ym_fifo.sv
 rtl/lib/ym_skid.sv
 rtl/lib/ym_ram_1r1w.sv

@@ -3,6 +3,7 @@
 module ym_enc_rm_tb;
   import ym_pkg::*;
   import ym_unit_vec_pkg::*;
+  import ym_unit_mem_pkg::*;
 
   localparam int unsigned Z_MAX = 384;
   localparam int unsigned LANES = ENC_SEG_BITS;
@@ -457,23 +458,10 @@ module ym_enc_rm_tb;
   end
 
   // Host memory: every byte of the current test, with a write count
-  byte unsigned mem[longint];
-  int mem_writes[longint];
-  int aw_bursts;
-  int w_beats;
+  ym_unit_wr_mem host = new();
   int perf_count;
   longint perf_cycles[$];
 
-  typedef struct {
-    longint addr;
-    int len;
-    int index;
-  } burst_t;
-
-  burst_t aw_q[$];
-  burst_t b_wait[$];
-  longint b_due[$];
-  int w_beat_in_burst;
   bit w_in_burst;
 
   function automatic int job_of(longint addr);
@@ -497,30 +485,28 @@ module ym_enc_rm_tb;
       bresp <= AXI_RESP_OKAY;
     end else if (running) begin
       if (awvalid && awready) begin
-        burst_t br;
+        string problems[$];
+        longint addr;
+        int len;
         int jk;
-        br.addr = longint'(awaddr);
-        br.len = int'(awlen) + 1;
-        br.index = aw_bursts;
-        aw_bursts++;
-        if (awaddr[5:0] != 0) fail($sformatf("unaligned burst address %h", awaddr));
-        if (int'(awaddr[9:6]) + br.len > 16) fail($sformatf("burst %h len %0d crosses 1 KB", awaddr, br.len));
-        jk = job_of(br.addr);
-        if (jk < 0 || job_of(br.addr + 64 * br.len - 1) != jk) begin
-          fail($sformatf("burst %h len %0d outside every run", awaddr, br.len));
+        addr = longint'(awaddr);
+        len = int'(awlen) + 1;
+        host.take_aw(addr, len, problems);
+        foreach (problems[i]) fail(problems[i]);
+        jk = job_of(addr);
+        if (jk < 0 || job_of(addr + 64 * len - 1) != jk) begin
+          fail($sformatf("burst %h len %0d outside every run", awaddr, len));
         end
-        aw_q.push_back(br);
       end
       aw_rand <= chance(cur.aw_pct);
 
       if (wvalid && wready) begin
-        burst_t br;
+        string problems[$];
         longint addr;
         int jk;
-        br = aw_q[0];
-        addr = br.addr + 64 * w_beat_in_burst;
+        addr = host.beat_addr();
         jk = job_of(addr);
-        w_beats++;
+        host.w_beats++;
         if (jk >= 0) begin
           job_c jj;
           int bytes;
@@ -537,38 +523,23 @@ module ym_enc_rm_tb;
             end
           end
         end
-        for (int k = 0; k < 64; k++) begin
-          if (wstrb[k]) begin
-            mem[addr+k] = wdata[8*k+:8];
-            mem_writes[addr+k] = mem_writes.exists(addr + k) ? mem_writes[addr+k] + 1 : 1;
-          end
-        end
-        if (wlast != (w_beat_in_burst == br.len - 1))
-          fail($sformatf("wlast %0d at beat %0d of %0d", wlast, w_beat_in_burst, br.len));
+        host.take_w(wdata, wstrb, wlast, wlast ? cycle + longint'($urandom_range(cur.b_lat)) : 0, problems);
+        foreach (problems[i]) fail(problems[i]);
         w_in_burst <= !wlast;
-        if (wlast) begin
-          void'(aw_q.pop_front());
-          b_wait.push_back(br);
-          b_due.push_back(cycle + $urandom_range(cur.b_lat));
-          w_beat_in_burst = 0;
-        end else begin
-          w_beat_in_burst++;
-        end
       end else if (w_in_burst && !wvalid) begin
         fail("write data of a started burst waits for its source");
       end
-      wready <= chance(cur.w_pct) && (aw_q.size() != 0);
+      wready <= chance(cur.w_pct) && (host.aw_q.size() != 0);
 
       if (bvalid && bready) begin
         bvalid <= 1'b0;
-        void'(b_wait.pop_front());
-        void'(b_due.pop_front());
-      end else if (!bvalid && b_wait.size() != 0 && b_due[0] <= cycle) begin
+        host.take_b();
+      end else if (!bvalid && host.response_due(cycle)) begin
         bvalid <= 1'b1;
-        bresp <= (b_wait[0].index == cur.err_burst) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
-        if (b_wait[0].index == cur.err_burst) begin
+        bresp <= (host.b_wait[0].index == cur.err_burst) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+        if (host.b_wait[0].index == cur.err_burst) begin
           int jk;
-          jk = job_of(b_wait[0].addr);
+          jk = job_of(host.b_wait[0].addr);
           if (jk >= 0) cur.jobs[jk].exp_err = 1'b1;
         end
       end
@@ -645,12 +616,12 @@ module ym_enc_rm_tb;
           if (int'(done.tag) != jj.tag) fail($sformatf("outcome tag %0d, expected %0d", done.tag, jj.tag));
           if (done.err != jj.exp_err)
             fail($sformatf("tag %0d err %0d, expected %0d", jj.tag, done.err, jj.exp_err));
-          foreach (b_wait[k]) begin
-            if (job_of(b_wait[k].addr) == done_next)
+          foreach (host.b_wait[k]) begin
+            if (job_of(host.b_wait[k].addr) == done_next)
               fail($sformatf("tag %0d done before its responses", jj.tag));
           end
-          foreach (aw_q[k]) begin
-            if (job_of(aw_q[k].addr) == done_next) fail($sformatf("tag %0d done before its writes", jj.tag));
+          foreach (host.aw_q[k]) begin
+            if (job_of(host.aw_q[k].addr) == done_next) fail($sformatf("tag %0d done before its writes", jj.tag));
           end
           jj.done_seen = 1'b1;
           jj.done_cycle = cycle;
@@ -703,14 +674,14 @@ module ym_enc_rm_tb;
       for (int n = 0; n < (jj.g + 7) / 8; n++) begin
         longint a;
         a = jj.addr + n;
-        if (!mem_writes.exists(a) || mem_writes[a] != 1) begin
+        if (!host.mem_writes.exists(a) || host.mem_writes[a] != 1) begin
           if (bad < 4)
             fail($sformatf(
-                 "tag %0d byte %0d written %0d times", jj.tag, n, mem_writes.exists(a) ? mem_writes[a] : 0));
+                 "tag %0d byte %0d written %0d times", jj.tag, n, host.mem_writes.exists(a) ? host.mem_writes[a] : 0));
           bad++;
-        end else if (mem[a] != jj.exp_bytes[n]) begin
+        end else if (host.mem[a] != jj.exp_bytes[n]) begin
           if (bad < 4)
-            fail($sformatf("tag %0d byte %0d is %h, expected %h", jj.tag, n, mem[a], jj.exp_bytes[n]));
+            fail($sformatf("tag %0d byte %0d is %h, expected %h", jj.tag, n, host.mem[a], jj.exp_bytes[n]));
           bad++;
         end
       end
@@ -735,7 +706,7 @@ module ym_enc_rm_tb;
       if (b.release_cycle - b.take_cycle > hold_worst) hold_worst = b.release_cycle - b.take_cycle;
     end
     $display("test %s: %0d cycles, %0d blocks, %0d bursts, side held from take to release mean %0d worst %0d",
-             t.name, cycle - start, blocks, aw_bursts, hold_total / blocks, hold_worst);
+             t.name, cycle - start, blocks, host.aw_bursts, hold_total / blocks, hold_worst);
     if (perf_cycles.size() > 2) begin
       $display("test %s: %0d cycles per block between block counts (%0d blocks)", t.name,
                (perf_cycles[perf_cycles.size()-1] - perf_cycles[0]) / (perf_cycles.size() - 1),
@@ -747,16 +718,9 @@ module ym_enc_rm_tb;
     int live_blocks;
     longint start;
     cur = t;
-    mem.delete();
-    mem_writes.delete();
-    aw_q.delete();
-    b_wait.delete();
-    b_due.delete();
+    host.clear();
     perf_cycles.delete();
     core_reset();
-    aw_bursts = 0;
-    w_beats = 0;
-    w_beat_in_burst = 0;
     perf_count = 0;
     rec_next = 0;
     done_next = 0;
@@ -773,12 +737,12 @@ module ym_enc_rm_tb;
     running = 1'b1;
 
     if (t.srst_beats >= 0) begin
-      while (w_beats < t.srst_beats) @(posedge clk);
+      while (host.w_beats < t.srst_beats) @(posedge clk);
       soft_reset();
-      if (aw_q.size() != 0 || b_wait.size() != 0) fail("bursts outstanding after the soft reset");
+      if (host.aw_q.size() != 0 || host.b_wait.size() != 0) fail("bursts outstanding after the soft reset");
       perf_count = 0;
       perf_cycles.delete();
-      $display("test %s: soft reset at cycle %0d after %0d beats", t.name, cycle, w_beats);
+      $display("test %s: soft reset at cycle %0d after %0d beats", t.name, cycle, host.w_beats);
     end
 
     while (done_next < t.jobs.size()) begin
@@ -798,7 +762,7 @@ module ym_enc_rm_tb;
 
     check_memory();
     if (perf_count != live_blocks) fail($sformatf("%0d block counts, expected %0d", perf_count, live_blocks));
-    if (aw_q.size() != 0 || b_wait.size() != 0) fail("bursts left at the end of the test");
+    if (host.aw_q.size() != 0 || host.b_wait.size() != 0) fail("bursts left at the end of the test");
     if (rm_q.size() != 0 || present_q.size() != 0) fail("sides left with the rate matcher at the end");
     if (mon_blk != t.blocks.size())
       fail($sformatf("%0d of %0d blocks seen on the link", mon_blk, t.blocks.size()));

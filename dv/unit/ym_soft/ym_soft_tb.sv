@@ -3,6 +3,7 @@
 module ym_soft_tb;
   import ym_pkg::*;
   import ym_unit_vec_pkg::*;
+  import ym_unit_mem_pkg::*;
 
   localparam int unsigned Z_MAX = 384;
   localparam int unsigned DEC_CORES = 2;
@@ -226,23 +227,10 @@ module ym_soft_tb;
   endtask
 
   // Host memory: every byte of the current test, with a write count
-  byte unsigned mem[longint];
-  int mem_writes[longint];
-  int aw_bursts;
-  int w_beats;
+  ym_unit_wr_mem host = new();
   int perf_count;
   longint clear_cycle;
 
-  typedef struct {
-    longint addr;
-    int len;
-    int index;
-  } burst_t;
-
-  burst_t aw_q[$];
-  burst_t b_wait[$];
-  longint b_due[$];
-  int w_beat_in_burst;
   bit w_in_burst;
 
   // Run of the job that holds an address
@@ -268,32 +256,30 @@ module ym_soft_tb;
     end else if (running) begin
       // Address channel
       if (awvalid && awready) begin
-        burst_t br;
+        string problems[$];
+        longint addr;
+        int len;
         int jk;
-        br.addr = longint'(awaddr);
-        br.len = int'(awlen) + 1;
-        br.index = aw_bursts;
-        aw_bursts++;
-        if (awaddr[5:0] != 0) fail($sformatf("unaligned burst address %h", awaddr));
-        if (int'(awaddr[9:6]) + br.len > 16) fail($sformatf("burst %h len %0d crosses 1 KB", awaddr, br.len));
-        jk = job_of(br.addr);
-        if (jk < 0 || job_of(br.addr + 64 * br.len - 1) != jk) begin
-          fail($sformatf("burst %h len %0d outside every run", awaddr, br.len));
+        addr = longint'(awaddr);
+        len = int'(awlen) + 1;
+        host.take_aw(addr, len, problems);
+        foreach (problems[i]) fail(problems[i]);
+        jk = job_of(addr);
+        if (jk < 0 || job_of(addr + 64 * len - 1) != jk) begin
+          fail($sformatf("burst %h len %0d outside every run", awaddr, len));
         end
-        aw_q.push_back(br);
       end
       aw_rand <= chance(cur.aw_pct);
 
       // Data channel, for accepted addresses only
       if (wvalid && wready) begin
-        burst_t br;
+        string problems[$];
         longint addr;
         int jk;
         int last_byte;
-        br = aw_q[0];
-        addr = br.addr + 64 * w_beat_in_burst;
+        addr = host.beat_addr();
         jk = job_of(addr);
-        w_beats++;
+        host.w_beats++;
         if (jk >= 0) begin
           job_c jj;
           jj = cur.jobs[jk];
@@ -307,39 +293,24 @@ module ym_soft_tb;
             end
           end
         end
-        for (int k = 0; k < 64; k++) begin
-          if (wstrb[k]) begin
-            mem[addr+k] = wdata[8*k+:8];
-            mem_writes[addr+k] = mem_writes.exists(addr + k) ? mem_writes[addr+k] + 1 : 1;
-          end
-        end
-        if (wlast != (w_beat_in_burst == br.len - 1))
-          fail($sformatf("wlast %0d at beat %0d of %0d", wlast, w_beat_in_burst, br.len));
+        host.take_w(wdata, wstrb, wlast, wlast ? cycle + longint'($urandom_range(cur.b_lat)) : 0, problems);
+        foreach (problems[i]) fail(problems[i]);
         w_in_burst <= !wlast;
-        if (wlast) begin
-          void'(aw_q.pop_front());
-          b_wait.push_back(br);
-          b_due.push_back(cycle + $urandom_range(cur.b_lat));
-          w_beat_in_burst = 0;
-        end else begin
-          w_beat_in_burst++;
-        end
       end else if (w_in_burst && !wvalid) begin
         fail("write data of a started burst waits for its source");
       end
-      wready <= chance(cur.w_pct) && (aw_q.size() != 0);
+      wready <= chance(cur.w_pct) && (host.aw_q.size() != 0);
 
       // Response channel, in order
       if (bvalid && bready) begin
         bvalid <= 1'b0;
-        void'(b_wait.pop_front());
-        void'(b_due.pop_front());
-      end else if (!bvalid && b_wait.size() != 0 && b_due[0] <= cycle) begin
+        host.take_b();
+      end else if (!bvalid && host.response_due(cycle)) begin
         bvalid <= 1'b1;
-        bresp <= (b_wait[0].index == cur.err_burst) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
-        if (b_wait[0].index == cur.err_burst) begin
+        bresp <= (host.b_wait[0].index == cur.err_burst) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+        if (host.b_wait[0].index == cur.err_burst) begin
           int jk;
-          jk = job_of(b_wait[0].addr);
+          jk = job_of(host.b_wait[0].addr);
           if (jk >= 0) cur.jobs[jk].exp_err = 1'b1;
         end
       end
@@ -557,12 +528,12 @@ module ym_soft_tb;
             fail($sformatf("tag %0d err %0d, expected %0d", jj.tag, done.err, jj.exp_err));
           if (done.tb_crc_ok) fail("soft outcome with tb_crc_ok");
           // Every response of the job must have come
-          foreach (b_wait[k]) begin
-            if (job_of(b_wait[k].addr) == done_next)
+          foreach (host.b_wait[k]) begin
+            if (job_of(host.b_wait[k].addr) == done_next)
               fail($sformatf("tag %0d done before its responses", jj.tag));
           end
-          foreach (aw_q[k]) begin
-            if (job_of(aw_q[k].addr) == done_next) fail($sformatf("tag %0d done before its writes", jj.tag));
+          foreach (host.aw_q[k]) begin
+            if (job_of(host.aw_q[k].addr) == done_next) fail($sformatf("tag %0d done before its writes", jj.tag));
           end
           jj.done_seen = 1'b1;
           jj.done_cycle = cycle;
@@ -608,15 +579,15 @@ module ym_soft_tb;
       for (int n = 0; n < jj.g; n++) begin
         longint a;
         a = jj.addr + n;
-        if (!mem_writes.exists(a) || mem_writes[a] != 1) begin
+        if (!host.mem_writes.exists(a) || host.mem_writes[a] != 1) begin
           if (bad < 4)
             fail($sformatf(
-                 "tag %0d byte %0d written %0d times", jj.tag, n, mem_writes.exists(a) ? mem_writes[a] : 0));
+                 "tag %0d byte %0d written %0d times", jj.tag, n, host.mem_writes.exists(a) ? host.mem_writes[a] : 0));
           bad++;
-        end else if (mem[a] != jj.exp_bytes[n]) begin
+        end else if (host.mem[a] != jj.exp_bytes[n]) begin
           if (bad < 4)
             fail($sformatf(
-                 "tag %0d byte %0d is %0d, expected %0d", jj.tag, n, $signed(mem[a]), $signed(jj.exp_bytes[n])
+                 "tag %0d byte %0d is %0d, expected %0d", jj.tag, n, $signed(host.mem[a]), $signed(jj.exp_bytes[n])
                  ));
           bad++;
         end
@@ -630,16 +601,9 @@ module ym_soft_tb;
     int soft_blocks;
     longint start;
     cur = t;
-    mem.delete();
-    mem_writes.delete();
-    aw_q.delete();
-    b_wait.delete();
-    b_due.delete();
+    host.clear();
     buf_cycles.delete();
     granted_q.delete();
-    aw_bursts = 0;
-    w_beats = 0;
-    w_beat_in_burst = 0;
     perf_count = 0;
     held_grants = 0;
     rec_next = 0;
@@ -654,11 +618,11 @@ module ym_soft_tb;
 
     if (t.srst_beats >= 0) begin
       // Reset in mid-write of the cut job, and start the next job at once
-      while (w_beats < t.srst_beats) @(posedge clk);
+      while (host.w_beats < t.srst_beats) @(posedge clk);
       soft_reset();
-      if (aw_q.size() != 0 || b_wait.size() != 0) fail("bursts outstanding after the soft reset");
+      if (host.aw_q.size() != 0 || host.b_wait.size() != 0) fail("bursts outstanding after the soft reset");
       perf_count = 0;
-      $display("test %s: soft reset at cycle %0d after %0d beats", t.name, cycle, w_beats);
+      $display("test %s: soft reset at cycle %0d after %0d beats", t.name, cycle, host.w_beats);
     end
 
     while (done_next < t.jobs.size()) begin
@@ -678,7 +642,7 @@ module ym_soft_tb;
 
     check_memory();
     if (perf_count != soft_blocks) fail($sformatf("%0d block counts, expected %0d", perf_count, soft_blocks));
-    if (aw_q.size() != 0 || b_wait.size() != 0) fail("bursts left at the end of the test");
+    if (host.aw_q.size() != 0 || host.b_wait.size() != 0) fail("bursts left at the end of the test");
     if (buf_cycles.size() != 0) begin
       longint total;
       longint worst;
@@ -689,7 +653,7 @@ module ym_soft_tb;
         if (buf_cycles[k] > worst) worst = buf_cycles[k];
       end
       $display("test %s: %0d cycles, %0d bursts, buffer time per block mean %0d worst %0d cycles", t.name,
-               cycle - start, aw_bursts, total / buf_cycles.size(), worst);
+               cycle - start, host.aw_bursts, total / buf_cycles.size(), worst);
       $display("test %s: %0d grants while the other core waited with its request", t.name, held_grants);
     end
     begin

@@ -343,16 +343,9 @@ unit are unchanged.
   already counts would hold that soft reset off for ever. A descriptor read
   decided just before a quiesce can therefore appear in its first cycle,
   and its data is discarded (the specification states this).
-- The top-level check that no decode burst starts during a decode soft
-  reset allows an offer only in the first quiesce cycle. A descriptor read
-  that the fetch decided before the quiesce but that waits in the read
-  arbiter behind an encode read would appear later and fail the check,
-  although the specification allows it. No case has met this. The
-  completion writers' descriptor-record inputs, unlike their report inputs,
-  may still take a record in the clear cycle, whose sender is cleared in
-  the same cycle.
-- The unit testbenches repeat their vector-file reading and their AXI
-  memory models instead of sharing them.
+- The completion writers' descriptor-record inputs, unlike their report
+  inputs, may still take a record in the clear cycle, whose sender is
+  cleared in the same cycle.
 - The read arbiter passes the chosen source's address to the host port
   without a register, so a lone request costs no cycle. The path is timed in
   the arbiter's layout (+1,296 ps) but runs through the source's unit too.
