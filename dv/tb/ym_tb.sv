@@ -771,7 +771,8 @@ module ym_tb
     if (cfg.need("budget_reserve") > 64'hFFFF) note_error("budget_reserve does not fit 16 bits");
     if (soft_reset_requested() && serial) note_error("a soft reset needs serial 0");
     desc_wait = cfg.get("soft_reset_desc_wait", 0) != 0;
-    if (desc_wait && !cfg.has("soft_reset_at_desc_ar")) note_error("soft_reset_desc_wait needs soft_reset_at_desc_ar");
+    if (desc_wait && !cfg.has("soft_reset_at_desc_ar"))
+      note_error("soft_reset_desc_wait needs soft_reset_at_desc_ar");
     if (int'(cfg.has(
             "soft_reset_at_beat"
         )) + int'(cfg.has(
@@ -1367,8 +1368,9 @@ module ym_tb
         if (!held) u_host_mem.ar_hold = 0;
       end
     end
-    if (held) $display("[tb] cycle %0d: host read port held on payload read at %h", cycle, o_m_axi_host_araddr);
-    else note_error($sformatf("no payload read to hold the host read port on within %0d cycles", READ_HOLD_WAIT));
+    if (held)
+      $display("[tb] cycle %0d: host read port held on payload read at %h", cycle, o_m_axi_host_araddr);
+    else note_error($sformatf("no payload read to hold within %0d cycles", READ_HOLD_WAIT));
   endtask
 
   task automatic host_soft_reset_trigger();
@@ -1388,8 +1390,8 @@ module ym_tb
     u_regs.write_ok(REG_DESC_PROD, num_jobs % desc_size);
     submitted = num_jobs;
     if (desc_wait) begin
-      $display("[tb] cycle %0d: %0d jobs submitted, soft reset while descriptor read %0d waits", cycle, num_jobs,
-               cfg.get("soft_reset_at_desc_ar", 0));
+      $display("[tb] cycle %0d: %0d jobs submitted, soft reset while descriptor read %0d waits", cycle,
+               num_jobs, cfg.get("soft_reset_at_desc_ar", 0));
       repeat (READ_HOLD_DECIDE) @(posedge i_clk);
     end else if (cfg.has("soft_reset_at_desc_ar")) begin
       $display("[tb] cycle %0d: %0d jobs submitted, soft reset at descriptor read %0d", cycle, num_jobs,
@@ -1489,11 +1491,15 @@ module ym_tb
       else
         $display(
             "[tb] cycle %0d: descriptor read decided before the soft reset offered %0d cycles after the quiesce began, behind %0d encode reads",
-            at, at - first, grants);
+            at,
+            at - first,
+            grants
+        );
     end
     srst_desc_cycles.delete();
     srst_ar_trace.delete();
-    if (desc_wait && late == 0) note_error("no descriptor read waited in the read arbiter through the first quiesce cycle");
+    if (desc_wait && late == 0)
+      note_error("no descriptor read waited in the read arbiter through the first quiesce cycle");
   endfunction
 
   // Soft reset with the slave open: the request and then the same write in every cycle the slave

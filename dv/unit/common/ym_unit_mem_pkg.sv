@@ -39,7 +39,8 @@ package ym_unit_mem_pkg;
       br.index = aw_bursts;
       aw_bursts++;
       if (addr % 64 != 0) problems.push_back($sformatf("unaligned burst address %h", addr));
-      if ((addr >> 6) % 16 + len > 16) problems.push_back($sformatf("burst %h len %0d crosses 1 KB", addr, len));
+      if ((addr >> 6) % 16 + len > 16)
+        problems.push_back($sformatf("burst %h len %0d crosses 1 KB", addr, len));
       aw_q.push_back(br);
     endfunction
 
@@ -49,8 +50,8 @@ package ym_unit_mem_pkg;
     endfunction
 
     // Store a data beat by strobe; after the last beat the burst waits for its response until due
-    function void take_w(input logic [511:0] data, input logic [63:0] strobe, input bit last, input longint due,
-                         ref string problems[$]);
+    function void take_w(input logic [511:0] data, input logic [63:0] strobe, input bit last,
+                         input longint due, ref string problems[$]);
       longint addr;
       addr = beat_addr();
       for (int k = 0; k < 64; k++) begin

@@ -21,8 +21,8 @@ package ym_unit_vec_pkg;
   endfunction
 
   // Stop on a continuation line of another kind, or with fields missing
-  function automatic void check_line(input int got, input int want, input string kind, input string expect_kind,
-                                     input string what);
+  function automatic void check_line(input int got, input int want, input string kind,
+                                     input string expect_kind, input string what);
     if (got != want || kind != expect_kind) $fatal(1, "bad %s line", what);
   endfunction
 

@@ -246,7 +246,9 @@ module ym_enc_front_tb;
     string kind;
     test_c t;
     fd = open_vectors(path);
-    while (next_record(fd, kind)) begin
+    while (next_record(
+        fd, kind
+    )) begin
       case (kind)
         "T": begin
           t = new();

@@ -166,7 +166,9 @@ module ym_enc_in_tb;
     job_c j;
     int beat;
     fd = open_vectors(path);
-    while (next_record(fd, kind)) begin
+    while (next_record(
+        fd, kind
+    )) begin
       case (kind)
         "T": begin
           t = new();

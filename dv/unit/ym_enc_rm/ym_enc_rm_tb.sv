@@ -189,7 +189,9 @@ module ym_enc_rm_tb;
     blk_c b;
     int beat;
     fd = open_vectors(path);
-    while (next_record(fd, kind)) begin
+    while (next_record(
+        fd, kind
+    )) begin
       case (kind)
         "T": begin
           t = new();
@@ -621,7 +623,8 @@ module ym_enc_rm_tb;
               fail($sformatf("tag %0d done before its responses", jj.tag));
           end
           foreach (host.aw_q[k]) begin
-            if (job_of(host.aw_q[k].addr) == done_next) fail($sformatf("tag %0d done before its writes", jj.tag));
+            if (job_of(host.aw_q[k].addr) == done_next)
+              fail($sformatf("tag %0d done before its writes", jj.tag));
           end
           jj.done_seen = 1'b1;
           jj.done_cycle = cycle;
@@ -677,7 +680,13 @@ module ym_enc_rm_tb;
         if (!host.mem_writes.exists(a) || host.mem_writes[a] != 1) begin
           if (bad < 4)
             fail($sformatf(
-                 "tag %0d byte %0d written %0d times", jj.tag, n, host.mem_writes.exists(a) ? host.mem_writes[a] : 0));
+                 "tag %0d byte %0d written %0d times",
+                 jj.tag,
+                 n,
+                 host.mem_writes.exists(
+                     a
+                 ) ? host.mem_writes[a] : 0
+                 ));
           bad++;
         end else if (host.mem[a] != jj.exp_bytes[n]) begin
           if (bad < 4)

@@ -176,7 +176,9 @@ module ym_ingress_tb;
     string kind;
     int n;
     fd = open_vectors(path);
-    while (next_record(fd, kind)) begin
+    while (next_record(
+        fd, kind
+    )) begin
       case (kind)
         "T": begin
           rec_t r;

@@ -103,7 +103,9 @@ module ym_rrec_tb;
     int n;
     block_c b;
     fd = open_vectors(path);
-    while (next_record(fd, kind)) begin
+    while (next_record(
+        fd, kind
+    )) begin
       case (kind)
         "C": begin
           ym_cb_ctx_t c;
