@@ -1,5 +1,4 @@
 rtl/ym_pkg.sv
-dv/unit/common/ym_unit_vec_pkg.sv
 rtl/ym_bg_pkg.sv
 rtl/lib/ym_ram_1r1w.sv
 rtl/lib/macros/fakeregfile_32x46.sv
@@ -22,4 +21,5 @@ rtl/dec/ym_app.sv
 rtl/dec/ym_term.sv
 rtl/dec/ym_drain.sv
 rtl/dec/ym_dec.sv
+dv/unit/common/ym_unit_vec_pkg.sv
 dv/unit/ym_dec/ym_dec_tb.sv

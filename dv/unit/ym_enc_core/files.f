@@ -1,5 +1,4 @@
 rtl/ym_pkg.sv
-dv/unit/common/ym_unit_vec_pkg.sv
 rtl/ym_bg_pkg.sv
 rtl/enc/ym_enc_core_pkg.sv
 rtl/lib/ym_fifo.sv
@@ -16,4 +15,5 @@ rtl/enc/ym_enc_core_gen.sv
 rtl/enc/ym_enc_core_dp.sv
 rtl/enc/ym_enc_core_wr.sv
 rtl/enc/ym_enc_core.sv
+dv/unit/common/ym_unit_vec_pkg.sv
 dv/unit/ym_enc_core/ym_enc_core_tb.sv

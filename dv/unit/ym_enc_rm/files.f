@@ -1,6 +1,4 @@
 rtl/ym_pkg.sv
-dv/unit/common/ym_unit_vec_pkg.sv
-dv/unit/common/ym_unit_mem_pkg.sv
 rtl/lib/ym_fifo.sv
 rtl/lib/ym_skid.sv
 rtl/lib/ym_ram_1r1w.sv
@@ -11,4 +9,6 @@ rtl/enc/ym_enc_rm_setup.sv
 rtl/enc/ym_enc_ilv.sv
 rtl/enc/ym_enc_rm.sv
 rtl/enc/ym_enc_out.sv
+dv/unit/common/ym_unit_vec_pkg.sv
+dv/unit/common/ym_unit_mem_pkg.sv
 dv/unit/ym_enc_rm/ym_enc_rm_tb.sv

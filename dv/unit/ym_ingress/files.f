@@ -1,5 +1,4 @@
 rtl/ym_pkg.sv
-dv/unit/common/ym_unit_vec_pkg.sv
 rtl/lib/ym_fifo.sv
 rtl/lib/ym_skid.sv
 rtl/lib/ym_ram_1r1w.sv
@@ -14,4 +13,5 @@ rtl/front/ym_rrec_drain.sv
 rtl/front/ym_rrec_walk.sv
 rtl/front/ym_rrec_rmw.sv
 rtl/front/ym_rrec.sv
+dv/unit/common/ym_unit_vec_pkg.sv
 dv/unit/ym_ingress/ym_ingress_tb.sv

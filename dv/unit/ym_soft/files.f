@@ -1,6 +1,4 @@
 rtl/ym_pkg.sv
-dv/unit/common/ym_unit_vec_pkg.sv
-dv/unit/common/ym_unit_mem_pkg.sv
 rtl/lib/ym_fifo.sv
 rtl/lib/ym_ram_1rw.sv
 rtl/lib/ym_ram_1r1w.sv
@@ -17,4 +15,6 @@ rtl/soft/ym_soft_ilv.sv
 rtl/lib/ym_wr_run.sv
 rtl/soft/ym_soft_wr.sv
 rtl/soft/ym_soft.sv
+dv/unit/common/ym_unit_vec_pkg.sv
+dv/unit/common/ym_unit_mem_pkg.sv
 dv/unit/ym_soft/ym_soft_tb.sv
