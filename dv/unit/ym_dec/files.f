@@ -21,4 +21,5 @@ rtl/dec/ym_app.sv
 rtl/dec/ym_term.sv
 rtl/dec/ym_drain.sv
 rtl/dec/ym_dec.sv
+dv/unit/common/ym_unit_vec_pkg.sv
 dv/unit/ym_dec/ym_dec_tb.sv

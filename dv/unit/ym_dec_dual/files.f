@@ -21,5 +21,6 @@ rtl/dec/ym_app.sv
 rtl/dec/ym_term.sv
 rtl/dec/ym_drain.sv
 rtl/dec/ym_dec.sv
+dv/unit/common/ym_unit_vec_pkg.sv
 dv/unit/ym_dec/ym_dec_tb.sv
 dv/unit/ym_dec_dual/ym_dec_dual_tb.sv

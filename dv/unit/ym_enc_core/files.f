@@ -15,4 +15,5 @@ rtl/enc/ym_enc_core_gen.sv
 rtl/enc/ym_enc_core_dp.sv
 rtl/enc/ym_enc_core_wr.sv
 rtl/enc/ym_enc_core.sv
+dv/unit/common/ym_unit_vec_pkg.sv
 dv/unit/ym_enc_core/ym_enc_core_tb.sv

@@ -13,4 +13,5 @@ rtl/front/ym_rrec_drain.sv
 rtl/front/ym_rrec_walk.sv
 rtl/front/ym_rrec_rmw.sv
 rtl/front/ym_rrec.sv
+dv/unit/common/ym_unit_vec_pkg.sv
 dv/unit/ym_ingress/ym_ingress_tb.sv

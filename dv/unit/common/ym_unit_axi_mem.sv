@@ -1,8 +1,14 @@
-// Behavioral HARQ memory with AXI slave ports
+// Unit testbench AXI slave memory
 
-module ym_harq_tb_mem
+module ym_unit_axi_mem
   import ym_pkg::*;
-(
+#(
+  parameter bit READ = 1'b1,
+  parameter bit MULTI_ID = 1'b0,
+  parameter bit FULL_STROBES = 1'b1,
+  parameter logic [7:0] FILL = 8'h00,
+  parameter int LAT_MAX = 40
+) (
   input  logic i_clk,
   input  logic i_rst_n,
 
@@ -40,16 +46,17 @@ module ym_harq_tb_mem
   typedef logic [AXI_DATA_W-1:0] beat_t;
 
   typedef struct {
+    logic [AXI_ID_W-1:0] id;
     longint beat;
     int len;
     longint due;
     bit err;
   } burst_t;
 
-  // Storage and knobs, set by the testbench
+  // Storage by beat and knobs, set by the testbench
   beat_t mem [longint];
   int lat_min = 1;
-  int lat_max = 40;
+  int lat_max = LAT_MAX;
   int ready_pct = 80;
   int valid_pct = 90;
   longint err_rd_beat = -1;
@@ -66,6 +73,8 @@ module ym_harq_tb_mem
   longint wr_beats;
   longint first_busy = -1;
   longint last_busy;
+  int bursts_seen;
+  int writes_by_id [int];
 
   longint now;
   burst_t rq [$];
@@ -73,10 +82,16 @@ module ym_harq_tb_mem
   burst_t bq [$];
   int r_index;
   int w_index;
-  beat_t w_data [$];
+  int b_pick;
 
   function automatic beat_t peek(longint a);
-    return mem.exists(a) ? mem[a] : '0;
+    return mem.exists(a) ? mem[a] : {AXI_STRB_W{FILL}};
+  endfunction
+
+  function automatic byte unsigned peek_byte(longint a);
+    beat_t b;
+    b = peek(a >> 6);
+    return b[8*(a%64)+:8];
   endfunction
 
   function automatic void poke(longint a, beat_t d);
@@ -105,6 +120,19 @@ module ym_harq_tb_mem
     if ((first >> 4) != (last >> 4)) $error("%s burst crosses 1 KB at %h", kind, addr);
   endfunction
 
+  // Oldest due response of an ID with no older response waiting, picked at random among the IDs
+  function automatic int pick_response();
+    int pick;
+    pick = -1;
+    for (int i = 0; i < bq.size(); i++) begin
+      bit older_same_id;
+      older_same_id = 1'b0;
+      for (int k = 0; k < i; k++) if (bq[k].id == bq[i].id) older_same_id = 1'b1;
+      if (!older_same_id && bq[i].due <= now && (pick < 0 || $urandom_range(0, 1) == 1)) pick = i;
+    end
+    return pick;
+  endfunction
+
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_awready <= 1'b0;
@@ -115,7 +143,6 @@ module ym_harq_tb_mem
       rq.delete();
       wq.delete();
       bq.delete();
-      w_data.delete();
       r_index = 0;
       w_index = 0;
       rd_out = 0;
@@ -125,9 +152,10 @@ module ym_harq_tb_mem
       now = now + 1;
 
       // Read address
-      if (i_arvalid && o_arready) begin
+      if (READ && i_arvalid && o_arready) begin
         burst_t b;
         check_burst("read", i_araddr, i_arlen, i_arsize, i_arburst);
+        b.id = i_arid;
         b.beat = longint'(i_araddr >> 6);
         b.len = int'(i_arlen) + 1;
         b.due = now + latency();
@@ -143,7 +171,7 @@ module ym_harq_tb_mem
       end
 
       // Read data, in order
-      if (o_rvalid && i_rready) begin
+      if (READ && o_rvalid && i_rready) begin
         rd_beats++;
         last_busy = now;
         if (o_rlast) begin
@@ -154,10 +182,10 @@ module ym_harq_tb_mem
           r_index++;
         end
       end
-      if (!o_rvalid || i_rready) begin
+      if (READ && (!o_rvalid || i_rready)) begin
         if (rq.size() > 0 && rq[0].due <= now && ($urandom_range(0, 99) < valid_pct)) begin
           o_rvalid <= 1'b1;
-          o_rid <= '0;
+          o_rid <= rq[0].id;
           o_rdata <= peek(rq[0].beat + r_index);
           o_rresp <= rq[0].err ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
           o_rlast <= (r_index == rq[0].len - 1);
@@ -170,6 +198,7 @@ module ym_harq_tb_mem
       if (i_awvalid && o_awready) begin
         burst_t b;
         check_burst("write", i_awaddr, i_awlen, i_awsize, i_awburst);
+        b.id = i_awid;
         b.beat = longint'(i_awaddr >> 6);
         b.len = int'(i_awlen) + 1;
         b.err = (err_wr_beat >= 0) && hits(b.beat, b.len, err_wr_beat);
@@ -181,30 +210,33 @@ module ym_harq_tb_mem
           err_wr_beat = -1;
         end
         wq.push_back(b);
+        bursts_seen++;
         wr_out++;
         if (wr_out > wr_out_max) wr_out_max = wr_out;
         if (first_busy < 0) first_busy = now;
       end
 
-      // Write data; a failed burst leaves the memory untouched
+      // Write data by strobe; a failed burst leaves the memory untouched
       if (i_wvalid && o_wready) begin
         if (wq.size() == 0) begin
           $error("write data ahead of its address");
         end else begin
-          if (i_wstrb != '1) $error("partial write strobe on the HARQ port");
-          w_data.push_back(i_wdata);
+          if (FULL_STROBES && i_wstrb != '1) $error("partial write strobe");
+          if (!wq[0].err) begin
+            beat_t d;
+            d = peek(wq[0].beat + w_index);
+            for (int n = 0; n < AXI_STRB_W; n++) if (i_wstrb[n]) d[8*n+:8] = i_wdata[8*n+:8];
+            mem[wq[0].beat+w_index] = d;
+          end
           wr_beats++;
           last_busy = now;
           if (i_wlast != (w_index == wq[0].len - 1)) $error("WLAST at beat %0d of %0d", w_index, wq[0].len);
           if (i_wlast) begin
             burst_t b;
             b = wq.pop_front();
-            if (!b.err) begin
-              for (int i = 0; i < b.len; i++) mem[b.beat+i] = w_data[i];
-            end
-            w_data.delete();
             b.due = now + latency();
             bq.push_back(b);
+            writes_by_id[int'(b.id)]++;
             w_index = 0;
           end else begin
             w_index++;
@@ -212,32 +244,36 @@ module ym_harq_tb_mem
         end
       end
 
-      // Write response
+      // Write response, in order or in order per ID
       if (o_bvalid && i_bready) begin
-        void'(bq.pop_front());
+        bq.delete(b_pick);
         wr_out--;
       end
       if (!o_bvalid || i_bready) begin
-        if (bq.size() > 0 && bq[0].due <= now && ($urandom_range(0, 99) < valid_pct)) begin
+        int pick;
+        if (MULTI_ID) pick = pick_response();
+        else pick = (bq.size() > 0 && bq[0].due <= now && ($urandom_range(0, 99) < valid_pct)) ? 0 : -1;
+        if (pick >= 0) begin
           o_bvalid <= 1'b1;
-          o_bid <= '0;
-          o_bresp <= bq[0].err ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+          o_bid <= bq[pick].id;
+          o_bresp <= bq[pick].err ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+          b_pick = pick;
         end else begin
           o_bvalid <= 1'b0;
         end
       end
 
-      o_arready <= ($urandom_range(0, 99) < ready_pct);
+      if (READ) o_arready <= ($urandom_range(0, 99) < ready_pct);
       o_awready <= ($urandom_range(0, 99) < ready_pct);
       // Take write data only behind an accepted address, as a slave may
       o_wready <= (wq.size() > 0) && ($urandom_range(0, 99) < ready_pct);
     end
   end
 
-  // Unused ID inputs: one ID is expected
+  // One ID is expected unless responses are ordered per ID
   always @(posedge i_clk) begin
-    if (i_rst_n && i_arvalid && i_arid != '0) $error("unexpected ARID %0d", i_arid);
-    if (i_rst_n && i_awvalid && i_awid != '0) $error("unexpected AWID %0d", i_awid);
+    if (!MULTI_ID && i_rst_n && READ && i_arvalid && i_arid != '0) $error("unexpected ARID %0d", i_arid);
+    if (!MULTI_ID && i_rst_n && i_awvalid && i_awid != '0) $error("unexpected AWID %0d", i_awid);
   end
 
 endmodule
