@@ -193,9 +193,9 @@ ci-parts: $(CI_PARTS)
 .PHONY: model
 model:
 	@mkdir -p $(BUILD)/model
-	@for m in harq_msg harq_pipe; do \
+	@for m in harq_msg harq_pipe harq_part; do \
 	  echo "model: $$m"; \
-	  rumur --deadlock-detection $$( [ $$m = harq_msg ] && echo stuck || echo stuttering ) model/$$m.m -o $(BUILD)/model/$$m.c \
+	  rumur --deadlock-detection $$( [ $$m = harq_pipe ] && echo stuttering || echo stuck ) model/$$m.m -o $(BUILD)/model/$$m.c \
 	  && cc -O2 -mcx16 -o $(BUILD)/model/$$m $(BUILD)/model/$$m.c -lpthread \
 	  && $(BUILD)/model/$$m > $(BUILD)/model/$$m.log 2>&1; \
 	  tail -n 3 $(BUILD)/model/$$m.log; grep -q "No error found" $(BUILD)/model/$$m.log || exit 1; \
