@@ -1037,7 +1037,10 @@ A job that passes adds 1 to the count of its cell, and base × 4096 +
 ``harq_addr`` replaces ``harq_addr`` for everything that follows: the HARQ
 transactions and the busy rule use this absolute address, so two cells that
 use the same offset never wait for each other. Because every base is 4 KB
-aligned, bursts are cut exactly as for the offset alone. An illegal
+aligned, bursts are cut exactly as for the offset alone. A job keeps the address formed at its
+check until its transport block ends, even when its cell is disabled or its
+window is moved in the meantime (a move needs the count at 0, see Window
+writes). An illegal
 descriptor reports desc_err and is not checked, and a job without
 ``harq_en`` is not checked.
 
@@ -1047,7 +1050,9 @@ TLAST whatever its length, without len_err, as for an illegal descriptor.
 Its completion reports harq_acc_err alone, with C, the iteration sum and
 the end time 0. ``ERR_HARQ_ACC`` counts it and ``IRQ_STATUS.HARQ_ACC`` is
 set when ``CMPL_PROD`` advances past it. A window is at least one page, so
-a job whose footprint is larger than its window always fails.
+a job whose footprint is larger than its window always fails. A job that fails
+takes no count and does not make its buffer busy, and its completion keeps
+its place in descriptor order.
 
 In-flight count
 ~~~~~~~~~~~~~~~
@@ -1084,7 +1089,11 @@ Write                                        Taken when
 ===========================================  ==========================================
 
 Two windows overlap when each one's base is at most the other's limit. A
-write that is not taken changes nothing and gets SLVERR. So a window never
+write that is not taken changes nothing and gets SLVERR. The cell's own count
+never refuses its enable, because its base and limit cannot have changed
+while the count was not 0. A base or limit write of a disabled cell whose
+count is 0 is taken even when it leaves the limit below the base, and the
+enable is then refused until the window is set right. So a window never
 moves, shrinks or comes to overlap another while a job that was checked
 against it still has HARQ traffic. A disable takes effect for every later
 check, and jobs already checked go on and complete. A disabled window whose
