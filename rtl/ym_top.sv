@@ -134,6 +134,10 @@ module ym_top
   logic harq_done_valid;
   logic harq_done_ready;
   ym_tb_done_t harq_done;
+  /* verilator lint_off UNUSEDSIGNAL */ // read by the partition unit once it is in place
+  logic harq_part_release;
+  logic [HARQ_CELL_W-1:0] harq_part_release_cell;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic out_done_valid;
   logic out_done_ready;
   ym_tb_done_t out_done;
@@ -701,6 +705,8 @@ module ym_top
     .o_harq_done_valid(harq_done_valid),
     .i_harq_done_ready(harq_done_ready),
     .o_harq_done(harq_done),
+    .o_part_release(harq_part_release),
+    .o_part_release_cell(harq_part_release_cell),
     .o_m_axi_harq_awvalid(o_m_axi_harq_awvalid),
     .i_m_axi_harq_awready(i_m_axi_harq_awready),
     .o_m_axi_harq_awid(o_m_axi_harq_awid),

@@ -41,6 +41,10 @@ module ym_harq
   input  logic i_harq_done_ready,
   output ym_tb_done_t o_harq_done,
 
+  // Partition count given back
+  output logic o_part_release,
+  output logic [HARQ_CELL_W-1:0] o_part_release_cell,
+
   // HARQ master
   output logic o_m_axi_harq_awvalid,
   input  logic i_m_axi_harq_awready,
@@ -101,6 +105,7 @@ module ym_harq
   logic [TBS_W-1:0] tbs_r [2];
   logic [TAG_W-1:0] tag_r [2];
   logic [BADDR_W-1:0] hbase_r [2];
+  logic [HARQ_CELL_W-1:0] cell_r [2];
   logic [BADDR_W-17:0] hbase_inc_r [2];
   logic [1:0] settled_r;
   logic [WSEL_W:0] col_words_r [2];
@@ -157,7 +162,7 @@ module ym_harq
   // Job fields of a new slot
   always_ff @(posedge i_clk) begin
     if (tb_take) begin
-      desc_err_r[alloc_ptr_r] <= i_tb_harq.desc_err;
+      desc_err_r[alloc_ptr_r] <= i_tb_harq.desc_err || i_tb_harq.harq_acc_err;
       harq_en_r[alloc_ptr_r] <= i_tb_harq.job.harq_en;
       compand_r[alloc_ptr_r] <= tb_compand;
       bg2_r[alloc_ptr_r] <= i_tb_harq.job.bg2;
@@ -168,6 +173,7 @@ module ym_harq
       tbs_r[alloc_ptr_r] <= i_tb_harq.job.tbs;
       tag_r[alloc_ptr_r] <= i_tb_harq.job.tag;
       hbase_r[alloc_ptr_r] <= i_tb_harq.job.harq_addr[AXI_ADDR_W-1:6];
+      cell_r[alloc_ptr_r] <= i_tb_harq.job.harq_cell;
       col_words_r[alloc_ptr_r] <= tb_col_words;
       col_beats_r[alloc_ptr_r] <= tb_col_beats;
       blk_beats_r[alloc_ptr_r] <= 9'(tb_cols) * 9'(tb_col_beats);
@@ -675,6 +681,25 @@ module ym_harq
     .o_done_ptr(done_ptr),
     .o_release(slot_free)
   );
+
+  // Give the cell's count back the cycle after a slot with HARQ traffic is released
+  logic part_release_r;
+  logic [HARQ_CELL_W-1:0] part_release_cell_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clr) begin
+      part_release_r <= 1'b0;
+    end else begin
+      part_release_r <= |(slot_free & harq_en_r & ~desc_err_r);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    part_release_cell_r <= cell_r[done_ptr];
+  end
+
+  assign o_part_release = part_release_r;
+  assign o_part_release_cell = part_release_cell_r;
 
 `ifndef SYNTHESIS
   a_zc_limit :
