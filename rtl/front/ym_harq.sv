@@ -421,6 +421,7 @@ module ym_harq
     .i_start(rd_start),
     .i_slot(rd_ptr),
     .i_flush(flush[rd_ptr]),
+    .i_bg2(bg2_r[rd_ptr]),
     .i_base_lo(hbase_r[rd_ptr][3:0]),
     .i_first_off(16'(HDR_BEATS)),
     .i_num_cb(num_cb_r[rd_ptr]),

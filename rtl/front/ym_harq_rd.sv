@@ -15,6 +15,7 @@ module ym_harq_rd
   input  logic i_start,
   input  logic i_slot,
   input  logic i_flush,
+  input  logic i_bg2,
   input  logic [3:0] i_base_lo,
   input  logic [15:0] i_first_off,
   input  logic [CB_IDX_W-1:0] i_num_cb,
@@ -76,6 +77,7 @@ module ym_harq_rd
   logic [CB_IDX_W-1:0] blk_r;
   logic [3:0] base_lo_r;
   logic [15:0] blk_off_r;
+  logic [CB_COLS-1:0] col_mask_r;
   logic [CB_COLS-1:0] map_r;
   logic [CB_COLS-1:0] rem_r;
   logic [COL_W-1:0] run_start_r;
@@ -189,6 +191,7 @@ module ym_harq_rd
       blk_beats_r <= i_blk_beats;
       base_lo_r <= i_base_lo;
       blk_off_r <= i_first_off;
+      col_mask_r <= graph_cols(i_bg2);
     end
     if (state_r == RD_FIND && !any_set) begin
       blk_off_r <= blk_off_r + 16'(blk_beats_r);
@@ -204,7 +207,16 @@ module ym_harq_rd
     end
   end
 
+  // Columns of the graph
+  function automatic logic [CB_COLS-1:0] graph_cols(input logic bg2);
+    logic [CB_COLS-1:0] mask;
+    for (int c = 0; c < CB_COLS; c++) mask[c] = bg2 ? (c < BG2_COLS - 2) : 1'b1;
+    return mask;
+  endfunction
+
   // Stored map of the block, or none after a flush
+  // Clear stored bits outside the graph, because the header may hold any value and
+  // a stray column would be read from beyond the buffer and written back.
   assign o_map_re = (state_r == RD_MAP_READ);
   assign o_map_raddr = MAP_AW'({slot_r, blk_r[CB_IDX_W-1:2]});
 
@@ -212,7 +224,7 @@ module ym_harq_rd
     if (state_r == RD_IDLE && i_start && i_flush) begin
       map_r <= '0;
     end else if (state_r == RD_MAP_WAIT) begin
-      map_r <= i_map_rdata[blk_r[1:0]*CB_COLS+:CB_COLS];
+      map_r <= i_map_rdata[blk_r[1:0]*CB_COLS+:CB_COLS] & col_mask_r;
     end
   end
 
