@@ -718,6 +718,75 @@ module ym_harq
                                   && ((rd_ptr == done_ptr) || rd_passed[done_ptr])
                                   && ((cmb_ptr == done_ptr) || cmb_passed[done_ptr]));
 
+  // Footprint of a slot's buffer in beats, from its descriptor fields
+  function automatic longint footprint(input int s);
+    longint cols;
+    longint beats;
+    cols = bg2_r[s] ? longint'(BG2_COLS - 2) : longint'(BG1_COLS - 2);
+    beats = compand_r[s] ? (5 * longint'(zc_r[s]) + 511) / 512 : (longint'(zc_r[s]) + 63) / 64;
+    return longint'(HDR_BEATS) + longint'(num_cb_r[s]) * cols * beats;
+  endfunction
+
+  function automatic bit in_footprint(input int s, input logic [AXI_ADDR_W-1:0] addr,
+                                      input logic [AXI_LEN_W-1:0] len);
+    longint first;
+    longint base;
+    first = longint'(addr >> 6);
+    base = longint'(hbase_r[s]);
+    return valid_r[s] && harq_en_r[s] && !desc_err_r[s] && (first >= base)
+           && (first + longint'(len) + 1 <= base + footprint(
+        s
+    ));
+  endfunction
+
+  // Slot of the burst on each address channel, and bursts of each slot not yet answered
+  logic sva_ar_slot_r;
+  logic sva_aw_slot_r;
+  int unsigned sva_rd_out_r[2];
+  int unsigned sva_wr_out_r[2];
+  always_ff @(posedge i_clk) begin
+    if (hr_grant) sva_ar_slot_r <= hr_slot;
+    else if (ar_data_grant) sva_ar_slot_r <= rd_ptr;
+    if (hw_grant) sva_aw_slot_r <= hw_slot;
+    else if (aw_data_grant) sva_aw_slot_r <= awd_slot;
+    for (int s = 0; s < 2; s++) begin
+      if (!i_rst_n || clr) begin
+        sva_rd_out_r[s] <= 0;
+        sva_wr_out_r[s] <= 0;
+      end else begin
+        sva_rd_out_r[s] <= sva_rd_out_r[s]
+                           + 32'((hr_grant && (hr_slot == 1'(s))) || (ar_data_grant && (rd_ptr == 1'(s))))
+                           - 32'(r_take && i_m_axi_harq_rlast && (rk_slot == 1'(s)));
+        sva_wr_out_r[s] <= sva_wr_out_r[s]
+                           + 32'((hw_grant && (hw_slot == 1'(s))) || (aw_data_grant && (awd_slot == 1'(s))))
+                           - 32'(b_take && (bk_slot == 1'(s)));
+      end
+    end
+  end
+
+  // Every HARQ burst lies inside the buffer of its own transport block
+  a_ar_footprint :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clr)
+    o_m_axi_harq_arvalid && !clr |-> in_footprint(
+      sva_ar_slot_r, o_m_axi_harq_araddr, o_m_axi_harq_arlen
+  ));
+  a_aw_footprint :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clr)
+    o_m_axi_harq_awvalid && !clr |-> in_footprint(
+      sva_aw_slot_r, o_m_axi_harq_awaddr, o_m_axi_harq_awlen
+  ));
+
+  // Outcome and release only with nothing of the slot left on either channel
+  a_done_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clr)
+    o_harq_done_valid && !clr
+      |-> hdr_done[done_ptr] && rd_passed[done_ptr] && (sva_rd_out_r[done_ptr] == 0)
+          && (sva_wr_out_r[done_ptr] == 0));
+  a_release_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clr) !clr |=> o_part_release == $past(
+      |(slot_free & harq_en_r & ~desc_err_r)
+  ));
+
   // Write data follow the write addresses, beat for beat
   int unsigned w_expect_q [$];
   int unsigned w_beats;
