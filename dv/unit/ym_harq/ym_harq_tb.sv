@@ -43,6 +43,8 @@ module ym_harq_tb;
   logic done_valid;
   logic done_ready;
   ym_tb_done_t done;
+  logic part_release;
+  logic [HARQ_CELL_W-1:0] part_release_cell;
 
   logic awvalid;
   logic awready;
@@ -105,6 +107,8 @@ module ym_harq_tb;
     .o_harq_done_valid(done_valid),
     .i_harq_done_ready(done_ready),
     .o_harq_done(done),
+    .o_part_release(part_release),
+    .o_part_release_cell(part_release_cell),
     .o_m_axi_harq_awvalid(awvalid),
     .i_m_axi_harq_awready(awready),
     .o_m_axi_harq_awid(awid),
@@ -197,12 +201,15 @@ module ym_harq_tb;
     bit commit_err;
     bit resubmit;
     int rx_pct;
+    int unsigned harq_cell;
+    bit acc_err;
   } job_t;
 
   job_t tb_q [$];
   job_t drain_q [$];
   job_t check_q [$];
   job_t done_q [$];
+  job_t release_q [$];
   logic [CB_COLS-1:0] rx_maps [int unsigned][int unsigned];
   int unsigned next_tag = 1;
   int unsigned seed = 1;
@@ -336,10 +343,14 @@ module ym_harq_tb;
     return 1'b0;
   endfunction
 
+  // Stored map as used: only the graph's columns count
   function automatic logic [CB_COLS-1:0] ref_map(job_t j, int unsigned r);
     beat_t b;
+    logic [CB_COLS-1:0] m;
     b = ref_peek(j.hbase + 1 + r / 4);
-    return b[(r%4)*128+:CB_COLS];
+    m = b[(r%4)*128+:CB_COLS];
+    for (int unsigned c = ncols(j.bg2); c < CB_COLS; c++) m[c] = 1'b0;
+    return m;
   endfunction
 
   // ---------------------------------------------------------------- job creation
@@ -359,6 +370,7 @@ module ym_harq_tb;
     j.harq_en = harq_en;
     j.tbs = 1000 + zc;
     j.rx_pct = 40;
+    j.harq_cell = j.tag % 16;
     return j;
   endfunction
 
@@ -384,6 +396,7 @@ module ym_harq_tb;
       check_q.push_back(j);
     end
     done_q.push_back(j);
+    if (j.harq_en && !j.desc_err) release_q.push_back(j);
   endtask
 
   // ---------------------------------------------------------------- drivers
@@ -411,7 +424,9 @@ module ym_harq_tb;
         c.job.harq_flush = j.flush;
         c.job.bg2 = j.bg2;
         c.job.tbs = TBS_W'(j.tbs);
+        c.job.harq_cell = HARQ_CELL_W'(j.harq_cell);
         c.desc_err = j.desc_err;
+        c.harq_acc_err = j.acc_err;
         c.num_cb = CB_IDX_W'(j.num_cb);
         c.zc = ZC_W'(j.zc);
         tb_ctx <= c;
@@ -649,6 +664,7 @@ module ym_harq_tb;
 
   typedef struct {
     int unsigned tag;
+    longint hbase;
     wkind_e kind;
     longint beat;
     int len;
@@ -673,6 +689,8 @@ module ym_harq_tb;
   } wtrack_t;
 
   wtrack_t wtrack [int unsigned];
+  int wr_out_buf [longint];
+  longint upd_resp_cycle [int unsigned];
   wburst_t wb_resp_q [$];
   wburst_t wb_data_q [$];
   int w_beat_index = 0;
@@ -737,7 +755,14 @@ module ym_harq_tb;
     end
     t = wtrack[j.tag];
     map_beats = map_beats_of(j);
+    if (beat + len > buffer_end(j)) begin
+      wfail(j.tag, $sformatf(
+            "write burst at offset %0d of %0d beats ends past the buffer", beat - j.hbase, len));
+    end
+    if (!wr_out_buf.exists(j.hbase)) wr_out_buf[j.hbase] = 0;
+    wr_out_buf[j.hbase]++;
     b.tag = j.tag;
+    b.hbase = j.hbase;
     b.beat = beat;
     b.len = len;
 
@@ -810,10 +835,12 @@ module ym_harq_tb;
     bit err;
     if (wb_resp_q.size() == 0) return;
     b = wb_resp_q.pop_front();
+    wr_out_buf[b.hbase]--;
     if (!wtrack.exists(b.tag)) return;
     err = (resp != AXI_RESP_OKAY);
     case (b.kind)
       WK_UPD: begin
+        upd_resp_cycle[b.tag] = cycle;
         wtrack[b.tag].upd_b++;
         if (err) wtrack[b.tag].upd_err = 1'b1;
       end
@@ -910,6 +937,86 @@ module ym_harq_tb;
     end
   end
 
+  // ---------------------------------------------------------------- reads, busy rule and release
+
+  // Every read burst is tied to the open buffer it hits; a header read that
+  // starts a second job on a buffer whose job is still open breaks the busy rule
+  longint rd_burst_q [$];
+  int rd_out_buf [longint];
+  longint last_rd_cycle [longint];
+  bit hdr_seen [int unsigned];
+  longint last_rd_before_b = 0;
+  int unsigned releases_seen = 0;
+
+  function automatic bit buffer_quiet(longint hbase);
+    return !(rd_out_buf.exists(hbase) && rd_out_buf[hbase] != 0) &&
+        !(wr_out_buf.exists(hbase) && wr_out_buf[hbase] != 0);
+  endfunction
+
+  task automatic on_ar(longint beat, int len);
+    job_t j;
+    if (!owner_of(beat, j)) begin
+      $error("read burst at beat %h hits no open buffer", beat);
+      errors++;
+      rd_burst_q.push_back(-1);
+      return;
+    end
+    if (beat + len > buffer_end(j)) begin
+      wfail(j.tag, $sformatf("read burst at offset %0d of %0d beats ends past the buffer", beat - j.hbase, len
+            ));
+    end
+    if (beat == j.hbase) begin
+      if (last_rd_cycle.exists(j.hbase)) last_rd_before_b = last_rd_cycle[j.hbase];
+      if (hdr_seen.exists(j.tag)) wfail(j.tag, "header read of a later job while the buffer is busy");
+      hdr_seen[j.tag] = 1'b1;
+      if (!buffer_quiet(j.hbase)) wfail(j.tag, "header read while the buffer still has bursts open");
+    end
+    if (!rd_out_buf.exists(j.hbase)) rd_out_buf[j.hbase] = 0;
+    rd_out_buf[j.hbase]++;
+    rd_burst_q.push_back(j.hbase);
+  endtask
+
+  task automatic on_r_last();
+    longint hbase;
+    if (rd_burst_q.size() == 0) return;
+    hbase = rd_burst_q.pop_front();
+    if (hbase < 0) return;
+    rd_out_buf[hbase]--;
+    last_rd_cycle[hbase] = cycle;
+  endtask
+
+  // Releases in descriptor order, each with the job's cell and its buffer quiet
+  longint release_cycle[int unsigned];
+
+  task automatic on_release(logic [HARQ_CELL_W-1:0] released_cell);
+    job_t j;
+    if (release_q.size() == 0) begin
+      $error("partition release without a HARQ job");
+      errors++;
+      return;
+    end
+    j = release_q.pop_front();
+    releases_seen++;
+    release_cycle[j.tag] = cycle;
+    if (released_cell != HARQ_CELL_W'(j.harq_cell))
+      wfail(j.tag, $sformatf("released with cell %0d, expected %0d", released_cell, j.harq_cell));
+    foreach (done_q[i]) if (done_q[i].tag == j.tag) wfail(j.tag, "released before its outcome");
+    if (!buffer_quiet(j.hbase)) wfail(j.tag, "released while its buffer still has bursts open");
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n || srst_clear) begin
+      rd_burst_q.delete();
+      rd_out_buf.delete();
+      wr_out_buf.delete();
+      hdr_seen.delete();
+    end else begin
+      if (arvalid && arready) on_ar(longint'(araddr >> 6), int'(arlen) + 1);
+      if (rvalid && rready && rlast) on_r_last();
+      if (part_release) on_release(part_release_cell);
+    end
+  end
+
   // Transport blocks whose last drain word has been taken
   bit drained [int unsigned];
   ym_blk_t drain_cur;
@@ -943,6 +1050,8 @@ module ym_harq_tb;
           errors++;
         end
         check_writes_at_done(j);
+        if (j.harq_en && !j.desc_err && !buffer_quiet(j.hbase))
+          wfail(j.tag, "outcome while its buffer still has bursts open");
         jobs_done++;
       end
     end
@@ -968,6 +1077,11 @@ module ym_harq_tb;
       end
     end
     repeat (20) @(posedge clk);
+    if (release_q.size() != 0) begin
+      $error("%0d HARQ jobs finished without a partition release", release_q.size());
+      errors++;
+      release_q.delete();
+    end
   endtask
 
   // Compare every VALID buffer of the reference with the memory
@@ -1259,6 +1373,97 @@ module ym_harq_tb;
     expect_state(b, HARQ_VALID, "chase after the error");
   endtask
 
+
+  // A VALID buffer of num_cb blocks, then a chase whose UPDATING write fails
+  // while its stored-data reads are slow, then a chase right behind it
+  task automatic test_upd_err_late_reads(longint base, int unsigned num_cb);
+    job_t p;
+    job_t a;
+    job_t b;
+    p = make_job(base, 384, num_cb, 1'b0, 1'b1, 1'b0, 1'b1);
+    p.rx_pct = 60;
+    submit(p);
+    wait_all();
+    u_mem.wr_lat_min = 1;
+    u_mem.wr_lat_max = 3;
+    set_latency(150, 220);
+    a = p;
+    a.tag = next_tag;
+    next_tag++;
+    a.harq_cell = a.tag % 16;
+    a.upd_err = 1'b1;
+    a.exp_err = 1'b1;
+    u_mem.err_wr_beat = a.hbase;
+    b = p;
+    b.tag = next_tag;
+    next_tag++;
+    b.harq_cell = b.tag % 16;
+    submit(a, 20);
+    submit(b);
+    note(b);
+    wait_all();
+    if (!release_cycle.exists(a.tag) || !upd_resp_cycle.exists(a.tag)) begin
+      wfail(a.tag, "no release or no UPDATING response seen");
+    end else begin
+      $display(
+          "ym_harq: %0d blocks: UPDATING error response at cycle %0d, last read beat by %0d, release at %0d",
+          num_cb, upd_resp_cycle[a.tag], last_rd_before_b, release_cycle[a.tag]);
+      if (last_rd_before_b <= upd_resp_cycle[a.tag])
+        wfail(a.tag, "no stored-data read after the UPDATING response");
+    end
+    u_mem.wr_lat_min = -1;
+    u_mem.wr_lat_max = -1;
+    set_latency(1, 40);
+  endtask
+
+  // Set every map bit above the graph's columns in a VALID buffer, then chase it
+  task automatic test_stray_map(longint base, int unsigned zc, int unsigned num_cb, bit bg2, bit compand);
+    job_t p;
+    job_t a;
+    int unsigned first_stray;
+    p = make_job(base, zc, num_cb, bg2, 1'b0, compand, 1'b1);
+    submit(p);
+    wait_all();
+    expect_state(p, HARQ_VALID, "before the stray map bits");
+    first_stray = ncols(bg2);
+    for (int unsigned r = 0; r < num_cb; r++) begin
+      beat_t mb;
+      mb = u_mem.peek(base + 1 + r / 4);
+      for (int unsigned c = first_stray; c < 128; c++) mb[(r%4)*128+c] = 1'b1;
+      u_mem.poke(base + 1 + r / 4, mb);
+      ref_mem[base+1+r/4] = mb;
+    end
+    a = p;
+    a.tag = next_tag;
+    next_tag++;
+    a.harq_cell = a.tag % 16;
+    submit(a);
+    note(a);
+    wait_all();
+    expect_state(a, HARQ_VALID, "chase over stray map bits");
+  endtask
+
+  // Releases of mixed records: HARQ jobs, harq_en 0, descriptor errors and failed checks
+  task automatic test_releases();
+    job_t j;
+    int unsigned seen;
+    seen = releases_seen;
+    for (int unsigned i = 0; i < 16; i++) begin
+      j = make_job(64'hF0000 + longint'(i % 3) * 64'h1000, 36, 2, i[0], 1'b0, 1'b0, (i % 4) != 3);
+      j.harq_cell = (i * 7) % 16;
+      if (i % 5 == 2) begin
+        j.desc_err = 1'b1;
+        j.acc_err = 1'b1;
+      end else if (i % 7 == 4) begin
+        j.desc_err = 1'b1;
+      end
+      submit(j);
+      if (j.harq_en && !j.desc_err) note(j);
+    end
+    wait_all();
+    $display("ym_harq: %0d partition releases for 16 records", releases_seen - seen);
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -1425,6 +1630,7 @@ module ym_harq_tb;
       drain_q.delete();
       check_q.delete();
       done_q.delete();
+      release_q.delete();
       blk_mon_q.delete();
       word_mon_q.delete();
       drain_blk_valid <= 1'b0;
@@ -1493,6 +1699,7 @@ module ym_harq_tb;
       drain_q.delete();
       check_q.delete();
       done_q.delete();
+      release_q.delete();
       blk_mon_q.delete();
       word_mon_q.delete();
       rst_n <= 1'b1;
@@ -1530,8 +1737,35 @@ module ym_harq_tb;
     test_random(40);
     compare_all();
 
-    $display("ym_harq: %0d words checked, %0d outcomes, %0d map bursts, %0d split", words_checked, jobs_done,
-             map_bursts_seen, map_splits_seen);
+    $display("ym_harq: failed UPDATING write while later blocks still read stored data");
+    test_upd_err_late_reads(64'h100000, 8);
+    test_upd_err_late_reads(64'h108000, 3);
+    compare_all();
+
+    $display("ym_harq: writes answered far faster than reads");
+    u_mem.wr_lat_min = 1;
+    u_mem.wr_lat_max = 2;
+    set_latency(160, 200);
+    test_chase(64'h110000, 384, 8, 1'b0, 1'b0);
+    test_chase(64'h118000, 208, 4, 1'b1, 1'b1);
+    test_random(12);
+    u_mem.wr_lat_min = -1;
+    u_mem.wr_lat_max = -1;
+    set_latency(1, 40);
+    compare_all();
+
+    $display("ym_harq: stored map bits above the graph's columns");
+    test_stray_map(64'h120000, 384, 4, 1'b1, 1'b0);
+    test_stray_map(64'h128000, 100, 5, 1'b1, 1'b1);
+    test_stray_map(64'h130000, 384, 3, 1'b0, 1'b0);
+    compare_all();
+
+    $display("ym_harq: partition releases in order with their cells");
+    test_releases();
+    compare_all();
+
+    $display("ym_harq: %0d words checked, %0d outcomes, %0d releases, %0d map bursts, %0d split",
+             words_checked, jobs_done, releases_seen, map_bursts_seen, map_splits_seen);
     if (errors != 0) $fatal(1, "ym_harq: %0d errors", errors);
     $display("PASS ym_harq");
     $finish;

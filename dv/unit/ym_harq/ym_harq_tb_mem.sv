@@ -50,6 +50,8 @@ module ym_harq_tb_mem
   beat_t mem [longint];
   int lat_min = 1;
   int lat_max = 40;
+  int wr_lat_min = -1;
+  int wr_lat_max = -1;
   int ready_pct = 80;
   int valid_pct = 90;
   longint err_rd_beat = -1;
@@ -89,6 +91,12 @@ module ym_harq_tb_mem
 
   function automatic int latency();
     return lat_min + int'($urandom_range(0, lat_max - lat_min));
+  endfunction
+
+  // Write responses take the read latency unless a write latency of their own is set
+  function automatic int wr_latency();
+    if (wr_lat_min < 0) return latency();
+    return wr_lat_min + int'($urandom_range(0, wr_lat_max - wr_lat_min));
   endfunction
 
   // Check burst legality at the address handshake
@@ -203,7 +211,7 @@ module ym_harq_tb_mem
               for (int i = 0; i < b.len; i++) mem[b.beat+i] = w_data[i];
             end
             w_data.delete();
-            b.due = now + latency();
+            b.due = now + wr_latency();
             bq.push_back(b);
             w_index = 0;
           end else begin
