@@ -215,8 +215,6 @@ module ym_harq_rd
   endfunction
 
   // Stored map of the block, or none after a flush
-  // Clear stored bits outside the graph, because the header may hold any value and
-  // a stray column would be read from beyond the buffer and written back.
   assign o_map_re = (state_r == RD_MAP_READ);
   assign o_map_raddr = MAP_AW'({slot_r, blk_r[CB_IDX_W-1:2]});
 
@@ -224,6 +222,8 @@ module ym_harq_rd
     if (state_r == RD_IDLE && i_start && i_flush) begin
       map_r <= '0;
     end else if (state_r == RD_MAP_WAIT) begin
+      // Clear stored bits outside the graph, because a header may hold any value and a
+      // stray column would be read from beyond the buffer and written back.
       map_r <= i_map_rdata[blk_r[1:0]*CB_COLS+:CB_COLS] & col_mask_r;
     end
   end
