@@ -216,6 +216,7 @@ module ym_harq_tb;
   int drain_gap_pct = 10;
   int ch_ready_pct = 85;
   int done_ready_pct = 70;
+  bit done_ready_force = 1'b0;
   int tb_gap_pct = 0;
   bit ch_hold = 1'b0;
   bit stop_drivers = 1'b0;
@@ -509,7 +510,7 @@ module ym_harq_tb;
   always @(posedge clk) begin
     ch_blk_ready <= !ch_hold && ($urandom_range(0, 99) < ch_ready_pct);
     ch_word_ready <= !ch_hold && ($urandom_range(0, 99) < ch_ready_pct);
-    done_ready <= ($urandom_range(0, 99) < done_ready_pct);
+    done_ready <= done_ready_force || ($urandom_range(0, 99) < done_ready_pct);
   end
 
   // ---------------------------------------------------------------- checkers
@@ -1464,6 +1465,50 @@ module ym_harq_tb;
     $display("ym_harq: %0d partition releases for 16 records", releases_seen - seen);
   endtask
 
+
+  // A soft reset while an outcome waits, taken in the cycle of the clear: the
+  // outcome is dropped and the cleared job gives no release
+  task automatic test_srst_held_outcome();
+    job_t j;
+    job_t again;
+    int unsigned seen;
+    done_ready_pct = 0;
+    j = make_job(64'h140000, 36, 2, 1'b0, 1'b0, 1'b0, 1'b1);
+    submit(j);
+    while (!done_valid) @(posedge clk);
+    repeat (10) @(posedge clk);
+    srst_quiesce <= 1'b1;
+    stop_drivers = 1'b1;
+    @(posedge clk);
+    while (!axi_idle) @(posedge clk);
+    srst_clear <= 1'b1;
+    done_ready_force = 1'b1;
+    @(posedge clk);
+    srst_clear <= 1'b0;
+    srst_quiesce <= 1'b0;
+    done_ready_force = 1'b0;
+    done_ready_pct = 70;
+    tb_q.delete();
+    drain_q.delete();
+    check_q.delete();
+    done_q.delete();
+    release_q.delete();
+    seen = releases_seen;
+    repeat (5) @(posedge clk);
+    if (done_valid || releases_seen != seen) begin
+      $error("outcome or release of a job cleared by the soft reset");
+      errors++;
+    end
+    stop_drivers = 1'b0;
+    again = j;
+    again.tag = next_tag;
+    next_tag++;
+    again.harq_cell = again.tag % 16;
+    submit(again);
+    note(again);
+    wait_all();
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -1762,6 +1807,10 @@ module ym_harq_tb;
 
     $display("ym_harq: partition releases in order with their cells");
     test_releases();
+    compare_all();
+
+    $display("ym_harq: soft reset with an outcome waiting");
+    test_srst_held_outcome();
     compare_all();
 
     $display("ym_harq: %0d words checked, %0d outcomes, %0d releases, %0d map bursts, %0d split",
