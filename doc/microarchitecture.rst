@@ -78,6 +78,32 @@ circulant of every extension layer until the bit of its side is high, so
 port 1 never reads an incomplete side. A release can come before the load
 ends, and the side is then freed when its last column is written.
 
+HARQ release and stored maps
+----------------------------
+
+ym_harq keeps two transport-block slots and gives each slot back in
+descriptor order when ym_front takes its ``harq_done`` record. The record is
+offered only after the slot's header read has returned its last beat, the
+combine has consumed every stored beat (so no stored-data read is due or
+outstanding), and every write issued for the slot has its response. An error
+response on the UPDATING write therefore does not end the slot early: the
+stored-data reads of the later blocks still run, and the slot, with the busy
+rule of its buffer, lasts until their last beat.
+
+In the cycle after a slot with ``harq_en`` and without ``desc_err`` is given
+back, ym_harq pulses ``o_part_release`` for one cycle with the job's
+``harq_cell`` on ``o_part_release_cell``, and the partition unit gives the
+cell's in-flight count back. A job that failed the partition check arrives
+with ``desc_err`` set and ``harq_acc_err``, has no HARQ traffic and gives no
+pulse. A clear drops a waiting record without a pulse, because the decode
+soft reset clears every count.
+
+The stored-column reader clears the bits of each stored map above the
+graph's columns (bit 66 and up for BG1, bit 50 and up for BG2) as it takes
+the map from the header's RAM. Reads, the map passed to the combine and the
+new map written back all use the cleared map, so stray bits in a header
+never lead a read past the buffer or survive the next write of the maps.
+
 Soft reset
 ----------
 
