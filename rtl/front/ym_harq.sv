@@ -719,15 +719,15 @@ module ym_harq
                                   && ((cmb_ptr == done_ptr) || cmb_passed[done_ptr]));
 
   // Footprint of a slot's buffer in beats, from its descriptor fields
-  function automatic longint footprint(input int s);
+  function automatic longint footprint(input logic s);
     longint cols;
     longint beats;
-    cols = bg2_r[s] ? longint'(BG2_COLS - 2) : longint'(BG1_COLS - 2);
+    cols = bg2_r[s] ? longint'(BG2_COLS) - 2 : longint'(BG1_COLS) - 2;
     beats = compand_r[s] ? (5 * longint'(zc_r[s]) + 511) / 512 : (longint'(zc_r[s]) + 63) / 64;
     return longint'(HDR_BEATS) + longint'(num_cb_r[s]) * cols * beats;
   endfunction
 
-  function automatic bit in_footprint(input int s, input logic [AXI_ADDR_W-1:0] addr,
+  function automatic bit in_footprint(input logic s, input logic [AXI_ADDR_W-1:0] addr,
                                       input logic [AXI_LEN_W-1:0] len);
     longint first;
     longint base;
