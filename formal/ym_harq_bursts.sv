@@ -192,6 +192,7 @@ module ym_harq_bursts
   // Unit channels: valid held until taken, with stable contents
   typedef struct packed {
     logic desc_err;
+    logic harq_acc_err;
     logic harq_en;
     logic compand;
     logic bg2;
@@ -212,6 +213,7 @@ module ym_harq_bursts
 
   assign tb_used = '{
           desc_err: i_tb_harq.desc_err,
+          harq_acc_err: i_tb_harq.harq_acc_err,
           harq_en: i_tb_harq.job.harq_en,
           compand: i_tb_harq.job.compand,
           bg2: i_tb_harq.job.bg2,
@@ -245,7 +247,7 @@ module ym_harq_bursts
   // Transport-block records as the derivation gives them
   logic tb_harq_traffic;
 
-  assign tb_harq_traffic = i_tb_harq.job.harq_en && !i_tb_harq.desc_err;
+  assign tb_harq_traffic = i_tb_harq.job.harq_en && !i_tb_harq.desc_err && !i_tb_harq.harq_acc_err;
 
   assume property (@(posedge i_clk) !i_tb_harq_valid || i_tb_harq.desc_err
     || (i_tb_harq.zc >= ZC_W'(2) && 32'(i_tb_harq.zc) <= Z_MAX
