@@ -41,6 +41,10 @@ module ym_harq
   input  logic i_harq_done_ready,
   output ym_tb_done_t o_harq_done,
 
+  // Partition count given back
+  output logic o_part_release,
+  output logic [HARQ_CELL_W-1:0] o_part_release_cell,
+
   // HARQ master
   output logic o_m_axi_harq_awvalid,
   input  logic i_m_axi_harq_awready,
@@ -101,6 +105,7 @@ module ym_harq
   logic [TBS_W-1:0] tbs_r [2];
   logic [TAG_W-1:0] tag_r [2];
   logic [BADDR_W-1:0] hbase_r [2];
+  logic [HARQ_CELL_W-1:0] cell_r [2];
   logic [BADDR_W-17:0] hbase_inc_r [2];
   logic [1:0] settled_r;
   logic [WSEL_W:0] col_words_r [2];
@@ -157,7 +162,7 @@ module ym_harq
   // Job fields of a new slot
   always_ff @(posedge i_clk) begin
     if (tb_take) begin
-      desc_err_r[alloc_ptr_r] <= i_tb_harq.desc_err;
+      desc_err_r[alloc_ptr_r] <= i_tb_harq.desc_err || i_tb_harq.harq_acc_err;
       harq_en_r[alloc_ptr_r] <= i_tb_harq.job.harq_en;
       compand_r[alloc_ptr_r] <= tb_compand;
       bg2_r[alloc_ptr_r] <= i_tb_harq.job.bg2;
@@ -168,6 +173,7 @@ module ym_harq
       tbs_r[alloc_ptr_r] <= i_tb_harq.job.tbs;
       tag_r[alloc_ptr_r] <= i_tb_harq.job.tag;
       hbase_r[alloc_ptr_r] <= i_tb_harq.job.harq_addr[AXI_ADDR_W-1:6];
+      cell_r[alloc_ptr_r] <= i_tb_harq.job.harq_cell;
       col_words_r[alloc_ptr_r] <= tb_col_words;
       col_beats_r[alloc_ptr_r] <= tb_col_beats;
       blk_beats_r[alloc_ptr_r] <= 9'(tb_cols) * 9'(tb_col_beats);
@@ -415,6 +421,7 @@ module ym_harq
     .i_start(rd_start),
     .i_slot(rd_ptr),
     .i_flush(flush[rd_ptr]),
+    .i_bg2(bg2_r[rd_ptr]),
     .i_base_lo(hbase_r[rd_ptr][3:0]),
     .i_first_off(16'(HDR_BEATS)),
     .i_num_cb(num_cb_r[rd_ptr]),
@@ -676,6 +683,25 @@ module ym_harq
     .o_release(slot_free)
   );
 
+  // Give the cell's count back the cycle after a slot with HARQ traffic is released
+  logic part_release_r;
+  logic [HARQ_CELL_W-1:0] part_release_cell_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clr) begin
+      part_release_r <= 1'b0;
+    end else begin
+      part_release_r <= |(slot_free & harq_en_r & ~desc_err_r);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    part_release_cell_r <= cell_r[done_ptr];
+  end
+
+  assign o_part_release = part_release_r;
+  assign o_part_release_cell = part_release_cell_r;
+
 `ifndef SYNTHESIS
   a_zc_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -691,6 +717,75 @@ module ym_harq
     valid_r[done_ptr] && !clr |-> ((hdr_ptr == done_ptr) || hdr_done[done_ptr])
                                   && ((rd_ptr == done_ptr) || rd_passed[done_ptr])
                                   && ((cmb_ptr == done_ptr) || cmb_passed[done_ptr]));
+
+  // Footprint of a slot's buffer in beats, from its descriptor fields
+  function automatic longint footprint(input logic s);
+    longint cols;
+    longint beats;
+    cols = bg2_r[s] ? longint'(BG2_COLS) - 2 : longint'(BG1_COLS) - 2;
+    beats = compand_r[s] ? (5 * longint'(zc_r[s]) + 511) / 512 : (longint'(zc_r[s]) + 63) / 64;
+    return longint'(HDR_BEATS) + longint'(num_cb_r[s]) * cols * beats;
+  endfunction
+
+  function automatic bit in_footprint(input logic s, input logic [AXI_ADDR_W-1:0] addr,
+                                      input logic [AXI_LEN_W-1:0] len);
+    longint first;
+    longint base;
+    first = longint'(addr >> 6);
+    base = longint'(hbase_r[s]);
+    return valid_r[s] && harq_en_r[s] && !desc_err_r[s] && (first >= base)
+           && (first + longint'(len) + 1 <= base + footprint(
+        s
+    ));
+  endfunction
+
+  // Slot of the burst on each address channel, and bursts of each slot not yet answered
+  logic sva_ar_slot_r;
+  logic sva_aw_slot_r;
+  int unsigned sva_rd_out_r[2];
+  int unsigned sva_wr_out_r[2];
+  always_ff @(posedge i_clk) begin
+    if (hr_grant) sva_ar_slot_r <= hr_slot;
+    else if (ar_data_grant) sva_ar_slot_r <= rd_ptr;
+    if (hw_grant) sva_aw_slot_r <= hw_slot;
+    else if (aw_data_grant) sva_aw_slot_r <= awd_slot;
+    for (int s = 0; s < 2; s++) begin
+      if (!i_rst_n || clr) begin
+        sva_rd_out_r[s] <= 0;
+        sva_wr_out_r[s] <= 0;
+      end else begin
+        sva_rd_out_r[s] <= sva_rd_out_r[s]
+                           + 32'((hr_grant && (hr_slot == 1'(s))) || (ar_data_grant && (rd_ptr == 1'(s))))
+                           - 32'(r_take && i_m_axi_harq_rlast && (rk_slot == 1'(s)));
+        sva_wr_out_r[s] <= sva_wr_out_r[s]
+                           + 32'((hw_grant && (hw_slot == 1'(s))) || (aw_data_grant && (awd_slot == 1'(s))))
+                           - 32'(b_take && (bk_slot == 1'(s)));
+      end
+    end
+  end
+
+  // Every HARQ burst lies inside the buffer of its own transport block
+  a_ar_footprint :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clr)
+    o_m_axi_harq_arvalid && !clr |-> in_footprint(
+      sva_ar_slot_r, o_m_axi_harq_araddr, o_m_axi_harq_arlen
+  ));
+  a_aw_footprint :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clr)
+    o_m_axi_harq_awvalid && !clr |-> in_footprint(
+      sva_aw_slot_r, o_m_axi_harq_awaddr, o_m_axi_harq_awlen
+  ));
+
+  // Outcome and release only with nothing of the slot left on either channel
+  a_done_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clr)
+    o_harq_done_valid && !clr
+      |-> hdr_done[done_ptr] && rd_passed[done_ptr] && (sva_rd_out_r[done_ptr] == 0)
+          && (sva_wr_out_r[done_ptr] == 0));
+  a_release_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clr) !clr |=> o_part_release == $past(
+      |(slot_free & harq_en_r & ~desc_err_r)
+  ));
 
   // Write data follow the write addresses, beat for beat
   int unsigned w_expect_q [$];

@@ -57,6 +57,8 @@ module ym_unit_axi_mem
   beat_t mem [longint];
   int lat_min = 1;
   int lat_max = LAT_MAX;
+  int wr_lat_min = -1;
+  int wr_lat_max = -1;
   int ready_pct = 80;
   int valid_pct = 90;
   longint err_rd_beat = -1;
@@ -104,6 +106,12 @@ module ym_unit_axi_mem
 
   function automatic int latency();
     return lat_min + int'($urandom_range(0, lat_max - lat_min));
+  endfunction
+
+  // Write responses take the read latency unless a write latency of their own is set
+  function automatic int wr_latency();
+    if (wr_lat_min < 0) return latency();
+    return wr_lat_min + int'($urandom_range(0, wr_lat_max - wr_lat_min));
   endfunction
 
   // Check burst legality at the address handshake
@@ -234,7 +242,7 @@ module ym_unit_axi_mem
           if (i_wlast) begin
             burst_t b;
             b = wq.pop_front();
-            b.due = now + latency();
+            b.due = now + wr_latency();
             bq.push_back(b);
             writes_by_id[int'(b.id)]++;
             w_index = 0;
