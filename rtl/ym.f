@@ -12,6 +12,7 @@ rtl/front/ym_regs.sv
 rtl/front/ym_srst.sv
 rtl/front/ym_divider.sv
 rtl/front/ym_derive.sv
+rtl/front/ym_part.sv
 rtl/front/ym_desc_fetch.sv
 rtl/front/ym_cb_gen.sv
 rtl/front/ym_cmpl.sv

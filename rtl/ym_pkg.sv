@@ -98,6 +98,16 @@ package ym_pkg;
   localparam int unsigned HARQ_PAGE_W = 52;
   localparam int unsigned HARQ_COUNT_W = 8;
   localparam int unsigned HARQ_PAGE_LSB = 12;
+  localparam int unsigned HARQ_CELLS_MAX = 1 << HARQ_CELL_W;
+
+  // Window register of a write decided by the partition unit
+  typedef enum logic [2:0] {
+    WIN_BASE_LO,
+    WIN_BASE_HI,
+    WIN_LIMIT_LO,
+    WIN_LIMIT_HI,
+    WIN_CTRL
+  } ym_win_reg_t;
 
   // Descriptor and completion sizes
   localparam int unsigned DESC_BYTES = 64;
@@ -167,7 +177,7 @@ package ym_pkg;
   localparam int unsigned HARQ_CTRL_ENABLE = 0;
   localparam int unsigned HARQ_CTRL_COUNT_LSB = 8;
   localparam logic [31:0] ID_VALUE = 32'h594D_4C44;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0004;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0005;
 
   // Fields of STATUS for the encode direction, and of ENC_CONTROL
   localparam int unsigned STATUS_ENC_BUSY = 4;
@@ -186,7 +196,8 @@ package ym_pkg;
   localparam int unsigned IRQ_ENC_CMPL = 5;
   localparam int unsigned IRQ_ENC_RING_HALT = 6;
   localparam int unsigned IRQ_ENC_CMPL_WRITE_ERR = 7;
-  localparam int unsigned IRQ_W = 8;
+  localparam int unsigned IRQ_HARQ_ACC = 8;
+  localparam int unsigned IRQ_W = 9;
 
   // Job parameters as read from a descriptor
   typedef struct packed {
