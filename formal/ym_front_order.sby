@@ -17,7 +17,7 @@ prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-read_slang --top ym_front_order -G Z_MAX=16 ym_pkg.sv ym_fifo.sv ym_ring_wr.sv ym_ram_1r1w.sv ym_divider.sv ym_derive.sv ym_desc_fetch.sv ym_cb_gen.sv ym_cmpl.sv ym_srst.sv ym_regs.sv ym_front.sv ym_front_order.sv
+read_slang --top ym_front_order -G Z_MAX=16 ym_pkg.sv ym_fifo.sv ym_ring_wr.sv ym_ram_1r1w.sv ym_divider.sv ym_derive.sv ym_part.sv ym_desc_fetch.sv ym_cb_gen.sv ym_cmpl.sv ym_srst.sv ym_regs.sv ym_front.sv ym_front_order.sv
 prep -top ym_front_order
 flatten
 # Abstract the derivation arithmetic: quotients and products become free values
@@ -32,6 +32,7 @@ rtl/lib/ym_ring_wr.sv
 rtl/lib/ym_ram_1r1w.sv
 rtl/front/ym_divider.sv
 rtl/front/ym_derive.sv
+rtl/front/ym_part.sv
 rtl/front/ym_desc_fetch.sv
 rtl/front/ym_cb_gen.sv
 rtl/front/ym_cmpl.sv

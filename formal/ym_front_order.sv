@@ -224,6 +224,8 @@ module ym_front_order
     .i_perf_core_block(i_perf_core_block),
     .i_perf_iter(i_perf_iter),
     .i_perf_soft_block(i_perf_soft_block),
+    .i_part_release(1'b0),
+    .i_part_release_cell('0),
     .o_srst_quiesce(srst_quiesce),
     .o_srst_clear(srst_clear),
     .i_axi_idle(i_axi_idle),
@@ -463,6 +465,13 @@ module ym_front_order
     || !u_dut.u_cmpl.gen_valid_r || u_dut.u_cmpl.job_busy_r || u_dut.u_cmpl.gen_last_r);
   a_derive_state :
   assert property (@(posedge i_clk) !armed_r || 5'(u_dut.u_derive.state_r) <= DERIVE_LAST);
+  a_part_holds_record :
+  assert property (@(posedge i_clk) !armed_r
+    || !(u_dut.u_part.step1_r || u_dut.u_part.step2_r || u_dut.u_part.done_r)
+    || u_dut.u_derive.out_valid_r);
+  a_part_one_step :
+  assert property (@(posedge i_clk) !armed_r
+    || 32'(u_dut.u_part.step1_r) + 32'(u_dut.u_part.step2_r) + 32'(u_dut.u_part.done_r) <= 1);
   a_srst_state :
   assert property (@(posedge i_clk) !armed_r
     || (u_dut.u_srst.quiesce_r == (2'(u_dut.u_srst.state_r) != SRST_IDLE)

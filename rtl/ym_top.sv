@@ -6,7 +6,8 @@ module ym_top
   parameter int unsigned Z_MAX = 384,
   parameter bit DUAL_ISSUE = 1'b1,
   parameter bit HARQ_COMPAND = 1'b1,
-  parameter int unsigned DEC_CORES = 2
+  parameter int unsigned DEC_CORES = 2,
+  parameter int unsigned HARQ_CELLS = 8
 ) (
   input  logic i_clk,
   input  logic i_rst_n,
@@ -134,10 +135,8 @@ module ym_top
   logic harq_done_valid;
   logic harq_done_ready;
   ym_tb_done_t harq_done;
-  /* verilator lint_off UNUSEDSIGNAL */ // read by the partition unit once it is in place
   logic harq_part_release;
   logic [HARQ_CELL_W-1:0] harq_part_release_cell;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic out_done_valid;
   logic out_done_ready;
   ym_tb_done_t out_done;
@@ -412,7 +411,8 @@ module ym_top
     .Z_MAX(Z_MAX),
     .DUAL_ISSUE(DUAL_ISSUE),
     .HARQ_COMPAND(HARQ_COMPAND),
-    .DEC_CORES(DEC_CORES)
+    .DEC_CORES(DEC_CORES),
+    .HARQ_CELLS(HARQ_CELLS)
   ) u_front (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
@@ -495,6 +495,8 @@ module ym_top
     .i_perf_core_block(core_block),
     .i_perf_iter(iter_done),
     .i_perf_soft_block(perf_soft_block),
+    .i_part_release(harq_part_release),
+    .i_part_release_cell(harq_part_release_cell),
     .o_time_load(time_load),
     .o_time_value(time_value),
     .i_time(budget_time),

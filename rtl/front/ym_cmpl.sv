@@ -18,6 +18,7 @@ module ym_cmpl
   input  logic [63:0] i_info_cookie,
   input  logic [CB_IDX_W-1:0] i_info_num_cb,
   input  logic i_info_desc_err,
+  input  logic i_info_harq_acc_err,
   input  logic i_info_soft,
 
   input  logic i_ing_done_valid,
@@ -60,6 +61,7 @@ module ym_cmpl
   output logic o_len_err_event,
   output logic o_harq_err_event,
   output logic o_out_err_event,
+  output logic o_harq_acc_err_event,
   output logic o_deadline_event,
   output logic o_budget_stop_event,
   output logic o_idle,
@@ -74,11 +76,13 @@ module ym_cmpl
   localparam int unsigned W_CNT_W = $clog2(W_DEPTH + 1);
   localparam int unsigned HEADER_W = 8 * (CMPL_END_TIME_BYTE + TIME_W / 8);
   localparam int unsigned STOP_BIT = 8 * (CMPL_STOP_BYTE - (CMPL_BEATS - 1) * AXI_STRB_W);
-  localparam int unsigned FLAG_W = 5;
+  localparam int unsigned FLAG_W = 6;
   localparam int unsigned DONE_W = $bits(ym_tb_done_t);
   localparam int unsigned WRITE_CNT_W = $clog2(MAX_WRITES + 1);
 
   typedef struct packed {
+    logic not_run;
+    logic harq_acc_err;
     logic soft_en;
     logic [TAG_W-1:0] tag;
     logic [63:0] cookie;
@@ -180,9 +184,11 @@ module ym_cmpl
   // Queue the transport blocks in flight
   assign info_in.tag = i_info_tag;
   assign info_in.cookie = i_info_cookie;
-  assign info_in.num_cb = i_info_desc_err ? '0 : i_info_num_cb;
+  assign info_in.num_cb = info_in.not_run ? '0 : i_info_num_cb;
   assign info_in.desc_err = i_info_desc_err;
-  assign info_in.soft_en = i_info_soft && !i_info_desc_err;
+  assign info_in.harq_acc_err = i_info_harq_acc_err;
+  assign info_in.not_run = i_info_desc_err || i_info_harq_acc_err;
+  assign info_in.soft_en = i_info_soft && !info_in.not_run;
 
   ym_fifo #(
     .WIDTH($bits(info_t)),
@@ -342,14 +348,14 @@ module ym_cmpl
 
   // Decide whether the head transport block can be written
   assign head_ready = info_valid && ing_valid && harq_valid && out_valid
-                   && (!info.soft_en || soft_valid) && (info.desc_err || slot_full_r[rslot_r]);
+                   && (!info.soft_en || soft_valid) && (info.not_run || slot_full_r[rslot_r]);
   assign info_pop = issue;
 
   // Form the first beat of the entry
   always_comb begin
     flags = '0;
     flags[CST_DESC_ERR] = info.desc_err;
-    if (!info.desc_err) begin
+    if (!info.not_run) begin
       flags[CST_LEN_ERR] = ing_done.err;
       flags[CST_HARQ_ERR] = harq_done.err;
       flags[CST_OUT_ERR] = out_done.err;
@@ -362,16 +368,17 @@ module ym_cmpl
     header[15:0] = info.tag;
     header[23:16] = flags;
     header[31:24] = info.num_cb;
-    header[47:32] = info.desc_err ? 16'd0 : iter_sum_r[rslot_r];
+    header[47:32] = info.not_run ? 16'd0 : iter_sum_r[rslot_r];
+    header[8*CMPL_HARQ_ACC_BYTE] = info.harq_acc_err;
     header[127:64] = info.cookie;
-    header[8*CMPL_END_TIME_BYTE+:TIME_W] = info.desc_err ? '0 : end_time_r[rslot_r];
+    header[8*CMPL_END_TIME_BYTE+:TIME_W] = info.not_run ? '0 : end_time_r[rslot_r];
   end
 
   // Step to the next status slot at each entry that uses one
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_srst_clear) begin
       rslot_r <= 1'b0;
-    end else if (issue && !info.desc_err) begin
+    end else if (issue && !info.not_run) begin
       rslot_r <= !rslot_r;
     end
   end
@@ -379,11 +386,12 @@ module ym_cmpl
   // Hold the error flags of each issued entry until CMPL_PROD passes it. A soft write error
   // counts with the output write errors, once per entry.
   assign issued_flags = {
-    !info.desc_err && miss_r[rslot_r],
+    info.harq_acc_err,
+    !info.not_run && miss_r[rslot_r],
     info.desc_err,
-    !info.desc_err && ing_done.err,
-    !info.desc_err && harq_done.err,
-    !info.desc_err && (out_done.err || (info.soft_en && soft_done.err))
+    !info.not_run && ing_done.err,
+    !info.not_run && harq_done.err,
+    !info.not_run && (out_done.err || (info.soft_en && soft_done.err))
   };
 
   // Walk the four beats of the entry, reading status words one cycle ahead
@@ -430,8 +438,8 @@ module ym_cmpl
     if (issue) begin
       job_header_r <= header;
       job_slot_r <= rslot_r;
-      job_uses_slot_r <= !info.desc_err;
-      job_words_r <= info.desc_err ? 2'd0 : 2'((9'(info.num_cb) + 9'd63) >> 6);
+      job_uses_slot_r <= !info.not_run;
+      job_words_r <= info.not_run ? 2'd0 : 2'((9'(info.num_cb) + 9'd63) >> 6);
     end
     if (gen_step) begin
       gen_kind_r <= gen_kind;
@@ -502,6 +510,7 @@ module ym_cmpl
   assign o_harq_err_event = response && posted_flags[1];
   assign o_out_err_event = response && posted_flags[0];
   assign o_deadline_event = response && posted_flags[4];
+  assign o_harq_acc_err_event = response && posted_flags[5];
   assign o_budget_stop_event = status_take && i_cb_status.budget_stop;
   assign o_tb_count = info_count;
 
@@ -521,7 +530,9 @@ module ym_cmpl
     status_take |-> i_cb_status.cb_idx == wcount_r && 32'(i_cb_status.cb_idx) < MAX_CB);
   a_status_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    issue && !info.desc_err |-> slot_count_r[rslot_r] == info.num_cb);
+    issue && !info.not_run |-> slot_count_r[rslot_r] == info.num_cb);
+  a_one_error_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_info_valid |-> !(i_info_desc_err && i_info_harq_acc_err));
 `endif
 
 endmodule

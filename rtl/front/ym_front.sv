@@ -6,7 +6,8 @@ module ym_front
   parameter int unsigned Z_MAX = 384,
   parameter bit DUAL_ISSUE = 1'b1,
   parameter bit HARQ_COMPAND = 1'b1,
-  parameter int unsigned DEC_CORES = 2
+  parameter int unsigned DEC_CORES = 2,
+  parameter int unsigned HARQ_CELLS = 8
 ) (
   input  logic i_clk,
   input  logic i_rst_n,
@@ -102,6 +103,10 @@ module ym_front
   input  logic [DEC_CORES-1:0] i_perf_iter,
   input  logic i_perf_soft_block,
 
+  // Partition count given back by the HARQ unit
+  input  logic i_part_release,
+  input  logic [HARQ_CELL_W-1:0] i_part_release_cell,
+
   // Iteration budget
   output logic o_time_load,
   output logic [TIME_W-1:0] o_time_value,
@@ -170,9 +175,26 @@ module ym_front
   logic job_ready;
   ym_job_t job;
   logic derive_busy;
+  logic derive_valid;
+  logic derive_ready;
+  ym_tb_ctx_t derive_tb;
   logic tb_valid;
   logic tb_ready;
   ym_tb_ctx_t tb;
+  ym_tb_ctx_t tb_unit;
+  logic not_run;
+
+  logic win_valid;
+  logic [HARQ_CELL_W-1:0] win_cell;
+  ym_win_reg_t win_reg;
+  logic [AXIL_DATA_W-1:0] win_data;
+  logic [AXIL_DATA_W/8-1:0] win_strb;
+  logic win_done;
+  logic win_refused;
+  logic [HARQ_PAGE_W-1:0] harq_base[HARQ_CELLS];
+  logic [HARQ_PAGE_W-1:0] harq_limit[HARQ_CELLS];
+  logic [HARQ_CELLS-1:0] harq_enable;
+  logic [HARQ_COUNT_W-1:0] harq_count[HARQ_CELLS];
 
   logic ing_fifo_ready;
   logic harq_fifo_ready;
@@ -190,6 +212,7 @@ module ym_front
   logic len_err_event;
   logic harq_err_event;
   logic out_err_event;
+  logic harq_acc_err_event;
   logic deadline_event;
   logic budget_stop_event;
 
@@ -197,7 +220,8 @@ module ym_front
     .Z_MAX(Z_MAX),
     .DUAL_ISSUE(DUAL_ISSUE),
     .HARQ_COMPAND(HARQ_COMPAND),
-    .DEC_CORES(DEC_CORES)
+    .DEC_CORES(DEC_CORES),
+    .HARQ_CELLS(HARQ_CELLS)
   ) u_regs (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
@@ -229,6 +253,17 @@ module ym_front
     .o_time_load(o_time_load),
     .o_time_value(o_time_value),
     .o_reserve_unit(o_reserve_unit),
+    .o_win_valid(win_valid),
+    .o_win_cell(win_cell),
+    .o_win_reg(win_reg),
+    .o_win_data(win_data),
+    .o_win_strb(win_strb),
+    .i_win_done(win_done),
+    .i_win_refused(win_refused),
+    .i_harq_base(harq_base),
+    .i_harq_limit(harq_limit),
+    .i_harq_enable(harq_enable),
+    .i_harq_count(harq_count),
     .o_enc_enable(o_enc_enable),
     .o_enc_desc_base(o_enc_desc_base),
     .o_enc_desc_size(o_enc_desc_size),
@@ -253,6 +288,7 @@ module ym_front
     .i_len_err_event(len_err_event),
     .i_harq_err_event(harq_err_event),
     .i_out_err_event(out_err_event),
+    .i_harq_acc_err_event(harq_acc_err_event),
     .i_perf_block(i_perf_block),
     .i_perf_core_block(i_perf_core_block),
     .i_perf_iter(i_perf_iter),
@@ -335,17 +371,53 @@ module ym_front
     .i_job_valid(job_valid && !srst_quiesce),
     .o_job_ready(job_ready),
     .i_job(job),
-    .o_tb_valid(tb_valid),
-    .i_tb_ready(tb_ready),
-    .o_tb(tb),
+    .o_tb_valid(derive_valid),
+    .i_tb_ready(derive_ready),
+    .o_tb(derive_tb),
     .o_busy(derive_busy)
   );
 
+  // Check the HARQ window of each record before the fork
+  ym_part #(
+    .HARQ_CELLS(HARQ_CELLS)
+  ) u_part (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_srst_clear(srst_clear),
+    .i_tb_valid(derive_valid),
+    .o_tb_ready(derive_ready),
+    .i_tb(derive_tb),
+    .o_tb_valid(tb_valid),
+    .i_tb_ready(tb_ready),
+    .o_tb(tb),
+    .i_win_valid(win_valid),
+    .i_win_cell(win_cell),
+    .i_win_reg(win_reg),
+    .i_win_data(win_data),
+    .i_win_strb(win_strb),
+    .o_win_done(win_done),
+    .o_win_refused(win_refused),
+    .i_release(i_part_release),
+    .i_release_cell(i_part_release_cell),
+    .o_base(harq_base),
+    .o_limit(harq_limit),
+    .o_enable(harq_enable),
+    .o_count(harq_count)
+  );
+
+  // Hand a job that failed its check to the units as a descriptor error, so that none runs it
+  assign not_run = tb.desc_err || tb.harq_acc_err;
+
+  always_comb begin
+    tb_unit = tb;
+    tb_unit.desc_err = not_run;
+  end
+
   // Fork each record to the unit queues, the completion queue and the block walker. Only a
   // legal soft_en job enters the soft-output queue.
-  assign soft_job = !tb.desc_err && tb.job.soft_en;
+  assign soft_job = !not_run && tb.job.soft_en;
   assign fork_go = tb_valid && ing_fifo_ready && harq_fifo_ready && out_fifo_ready && info_ready
-                && (tb.desc_err || gen_ready) && (!soft_job || soft_fifo_ready);
+                && (not_run || gen_ready) && (!soft_job || soft_fifo_ready);
   assign tb_ready = fork_go;
 
   /* verilator lint_off PINCONNECTEMPTY */
@@ -359,7 +431,7 @@ module ym_front
     .i_clr(srst_clear),
     .i_valid(fork_go),
     .o_ready(ing_fifo_ready),
-    .i_data(tb),
+    .i_data(tb_unit),
     .o_valid(o_tb_ing_valid),
     .i_ready(i_tb_ing_ready),
     .o_data(o_tb_ing),
@@ -375,7 +447,7 @@ module ym_front
     .i_clr(srst_clear),
     .i_valid(fork_go),
     .o_ready(harq_fifo_ready),
-    .i_data(tb),
+    .i_data(tb_unit),
     .o_valid(o_tb_harq_valid),
     .i_ready(i_tb_harq_ready),
     .o_data(o_tb_harq),
@@ -391,7 +463,7 @@ module ym_front
     .i_clr(srst_clear),
     .i_valid(fork_go),
     .o_ready(out_fifo_ready),
-    .i_data(tb),
+    .i_data(tb_unit),
     .o_valid(o_tb_out_valid),
     .i_ready(i_tb_out_ready),
     .o_data(o_tb_out),
@@ -407,7 +479,7 @@ module ym_front
     .i_clr(srst_clear),
     .i_valid(fork_go && soft_job),
     .o_ready(soft_fifo_ready),
-    .i_data(tb),
+    .i_data(tb_unit),
     .o_valid(o_tb_soft_valid),
     .i_ready(i_tb_soft_ready),
     .o_data(o_tb_soft),
@@ -419,7 +491,7 @@ module ym_front
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
     .i_srst_clear(srst_clear),
-    .i_tb_valid(fork_go && !tb.desc_err),
+    .i_tb_valid(fork_go && !not_run),
     .o_tb_ready(gen_ready),
     .i_tb(tb),
     .o_cb_rrec_valid(o_cb_rrec_valid),
@@ -440,6 +512,7 @@ module ym_front
     .i_info_cookie(tb.job.cookie),
     .i_info_num_cb(tb.num_cb),
     .i_info_desc_err(tb.desc_err),
+    .i_info_harq_acc_err(tb.harq_acc_err),
     .i_info_soft(soft_job),
     .i_ing_done_valid(i_ing_done_valid),
     .o_ing_done_ready(o_ing_done_ready),
@@ -478,6 +551,7 @@ module ym_front
     .o_len_err_event(len_err_event),
     .o_harq_err_event(harq_err_event),
     .o_out_err_event(out_err_event),
+    .o_harq_acc_err_event(harq_acc_err_event),
     .o_deadline_event(deadline_event),
     .o_budget_stop_event(budget_stop_event),
     .o_idle(cmpl_idle),
@@ -486,7 +560,7 @@ module ym_front
 
   // Report busy while any descriptor is fetched, derived, in flight or being completed
   assign busy = (enable && !halted && desc_cons != desc_prod) || !fetch_idle || job_valid
-             || derive_busy || tb_valid || (tb_count != '0) || !cmpl_idle;
+             || derive_busy || derive_valid || (tb_count != '0) || !cmpl_idle;
 
 `ifndef SYNTHESIS
   // Count accepted descriptors and issued completions, both dropped by a soft reset
@@ -524,7 +598,7 @@ module ym_front
                   && accepted_queue[0].cookie == u_cmpl.info.cookie;
   end
 
-  assign front_empty = !job_valid && !derive_busy && !tb_valid && (tb_count == '0);
+  assign front_empty = !job_valid && !derive_busy && !derive_valid && (tb_count == '0);
 
   a_complete_at_most_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) completed_r <= accepted_r);

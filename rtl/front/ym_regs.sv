@@ -6,7 +6,8 @@ module ym_regs
   parameter int unsigned Z_MAX = 384,
   parameter bit DUAL_ISSUE = 1'b1,
   parameter bit HARQ_COMPAND = 1'b1,
-  parameter int unsigned DEC_CORES = 2
+  parameter int unsigned DEC_CORES = 2,
+  parameter int unsigned HARQ_CELLS = 8
 ) (
   input  logic i_clk,
   input  logic i_rst_n,
@@ -46,6 +47,19 @@ module ym_regs
   output logic [TIME_W-1:0] o_time_value,
   output logic [RESV_UNIT_W-1:0] o_reserve_unit,
 
+  // Window writes, decided by the partition unit, and window state
+  output logic o_win_valid,
+  output logic [HARQ_CELL_W-1:0] o_win_cell,
+  output ym_win_reg_t o_win_reg,
+  output logic [AXIL_DATA_W-1:0] o_win_data,
+  output logic [AXIL_DATA_W/8-1:0] o_win_strb,
+  input  logic i_win_done,
+  input  logic i_win_refused,
+  input  logic [HARQ_PAGE_W-1:0] i_harq_base[HARQ_CELLS],
+  input  logic [HARQ_PAGE_W-1:0] i_harq_limit[HARQ_CELLS],
+  input  logic [HARQ_CELLS-1:0] i_harq_enable,
+  input  logic [HARQ_COUNT_W-1:0] i_harq_count[HARQ_CELLS],
+
   // Encode ring configuration
   output logic o_enc_enable,
   output logic [AXI_ADDR_W-1:0] o_enc_desc_base,
@@ -73,6 +87,7 @@ module ym_regs
   input  logic i_len_err_event,
   input  logic i_harq_err_event,
   input  logic i_out_err_event,
+  input  logic i_harq_acc_err_event,
   input  logic i_perf_block,
   input  logic [DEC_CORES-1:0] i_perf_core_block,
   input  logic [DEC_CORES-1:0] i_perf_iter,
@@ -98,7 +113,7 @@ module ym_regs
   output logic o_irq
 );
 
-  localparam int unsigned NUM_COUNTERS = 17;
+  localparam int unsigned NUM_COUNTERS = 18;
   localparam int unsigned CNT_ERR_TAG = 0;
   localparam int unsigned CNT_ERR_DESC = 1;
   localparam int unsigned CNT_ERR_LENGTH = 2;
@@ -116,6 +131,7 @@ module ym_regs
   localparam int unsigned CNT_ENC_ERR_READ = 14;
   localparam int unsigned CNT_ENC_ERR_WRITE = 15;
   localparam int unsigned CNT_ENC_PERF_BLOCKS = 16;
+  localparam int unsigned CNT_ERR_HARQ_ACC = 17;
   localparam int unsigned MAX_CORES = 2;
   localparam logic [16:0] RING_MAX = 17'd65536;
 
@@ -149,9 +165,33 @@ module ym_regs
       CNT_ENC_ERR_READ: return REG_ENC_ERR_READ;
       CNT_ENC_ERR_WRITE: return REG_ENC_ERR_WRITE;
       CNT_ENC_PERF_BLOCKS: return REG_ENC_PERF_BLOCKS;
+      CNT_ERR_HARQ_ACC: return REG_ERR_HARQ_ACC;
       default: return REG_PERF_BUSY;
     endcase
   endfunction
+
+  // Window register at an address, with its cell; cells past HARQ_CELLS have none
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic win_addr(input logic [AXIL_ADDR_W-1:0] addr);
+    if (addr[AXIL_ADDR_W-1:8] == REG_HARQ_WIN[AXIL_ADDR_W-1:8]) return 32'(addr[7:4]) < HARQ_CELLS;
+    if (addr[AXIL_ADDR_W-1:6] == REG_HARQ_CTRL[AXIL_ADDR_W-1:6]) return 32'(addr[5:2]) < HARQ_CELLS;
+    return 1'b0;
+  endfunction
+
+  function automatic logic [HARQ_CELL_W-1:0] win_cell(input logic [AXIL_ADDR_W-1:0] addr);
+    return (addr[AXIL_ADDR_W-1:8] == REG_HARQ_WIN[AXIL_ADDR_W-1:8]) ? addr[7:4] : addr[5:2];
+  endfunction
+
+  function automatic ym_win_reg_t win_reg(input logic [AXIL_ADDR_W-1:0] addr);
+    if (addr[AXIL_ADDR_W-1:8] != REG_HARQ_WIN[AXIL_ADDR_W-1:8]) return WIN_CTRL;
+    case (addr[3:2])
+      2'd0: return WIN_BASE_LO;
+      2'd1: return WIN_BASE_HI;
+      2'd2: return WIN_LIMIT_LO;
+      default: return WIN_LIMIT_HI;
+    endcase
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic ring_size_ok(input logic [31:0] value);
     return value != '0 && value <= 32'(RING_MAX);
@@ -169,6 +209,7 @@ module ym_regs
   logic [AXIL_DATA_W-1:0] w_data_r;
   logic [AXIL_DATA_W/8-1:0] w_strb_r;
   logic bvalid_r;
+  logic [1:0] bresp_r;
   logic ar_pending_r;
   logic [AXIL_ADDR_W-1:2] ar_addr_r;
   logic rvalid_r;
@@ -195,6 +236,8 @@ module ym_regs
   logic enc_write_err_r;
   logic [31:0] counter_r [NUM_COUNTERS];
 
+  logic write_ready;
+  logic win_write;
   logic do_write;
   logic [AXIL_ADDR_W-1:0] waddr;
   logic [31:0] wdata;
@@ -205,6 +248,8 @@ module ym_regs
   logic [MAX_CORES-1:0] core_block;
   logic [15:0] iter_cycles[MAX_CORES];
   logic [31:0] read_value;
+  logic [31:0] win_read_value;
+  logic [AXIL_ADDR_W-1:0] raddr;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -217,20 +262,26 @@ module ym_regs
   // Hold address and data until both halves of a write are in
   assign o_s_axil_awready = up_r && !aw_full_r;
   assign o_s_axil_wready = up_r && !w_full_r;
-  assign do_write = aw_full_r && w_full_r && !bvalid_r;
+  assign write_ready = aw_full_r && w_full_r && !bvalid_r;
+  assign do_write = write_ready && !win_write;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       aw_full_r <= 1'b0;
       w_full_r <= 1'b0;
       bvalid_r <= 1'b0;
+      bresp_r <= AXI_RESP_OKAY;
     end else begin
       if (i_s_axil_awvalid && o_s_axil_awready) aw_full_r <= 1'b1;
-      else if (do_write) aw_full_r <= 1'b0;
+      else if (do_write || i_win_done) aw_full_r <= 1'b0;
       if (i_s_axil_wvalid && o_s_axil_wready) w_full_r <= 1'b1;
-      else if (do_write) w_full_r <= 1'b0;
-      if (do_write) bvalid_r <= 1'b1;
-      else if (i_s_axil_bready) bvalid_r <= 1'b0;
+      else if (do_write || i_win_done) w_full_r <= 1'b0;
+      if (do_write || i_win_done) begin
+        bvalid_r <= 1'b1;
+        bresp_r <= (i_win_done && i_win_refused) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+      end else if (i_s_axil_bready) begin
+        bvalid_r <= 1'b0;
+      end
     end
   end
 
@@ -246,6 +297,14 @@ module ym_regs
   assign wdata = w_data_r;
   assign wstrb = w_strb_r;
 
+  // Hand a window write to the partition unit and answer it only with its decision
+  assign win_write = win_addr(waddr);
+  assign o_win_valid = write_ready && win_write;
+  assign o_win_cell = win_cell(waddr);
+  assign o_win_reg = win_reg(waddr);
+  assign o_win_data = wdata;
+  assign o_win_strb = wstrb;
+
   // Collect interrupt causes
   always_comb begin
     irq_set = '0;
@@ -257,8 +316,9 @@ module ym_regs
     irq_set[IRQ_ENC_CMPL] = i_enc_cmpl_event;
     irq_set[IRQ_ENC_RING_HALT] = i_enc_halt_event;
     irq_set[IRQ_ENC_CMPL_WRITE_ERR] = i_enc_cmpl_write_err;
+    irq_set[IRQ_HARQ_ACC] = i_harq_acc_err_event;
     irq_clear = '0;
-    if (do_write && waddr == REG_IRQ_STATUS && wstrb[0]) irq_clear = wdata[IRQ_W-1:0];
+    if (do_write && waddr == REG_IRQ_STATUS) irq_clear = IRQ_W'(merge(32'd0, wdata, wstrb));
   end
 
   // Widen the per-core inputs to the two registers of the register map
@@ -288,6 +348,7 @@ module ym_regs
     count_step[CNT_ENC_ERR_READ] = {1'b0, i_enc_read_err_event};
     count_step[CNT_ENC_ERR_WRITE] = 2'(i_enc_out_err_event) + 2'(i_enc_cmpl_write_err);
     count_step[CNT_ENC_PERF_BLOCKS] = {1'b0, i_enc_perf_block};
+    count_step[CNT_ERR_HARQ_ACC] = {1'b0, i_harq_acc_err_event};
   end
 
   // Update the register file
@@ -358,7 +419,7 @@ module ym_regs
               cmpl_cons_r <= 16'(merge(32'(cmpl_cons_r), wdata, wstrb));
             end
           end
-          REG_IRQ_ENABLE: if (wstrb[0]) irq_enable_r <= wdata[IRQ_W-1:0];
+          REG_IRQ_ENABLE: irq_enable_r <= IRQ_W'(merge(32'(irq_enable_r), wdata, wstrb));
           REG_BUDGET_RESERVE: reserve_r <= RESV_UNIT_W'(merge(32'(reserve_r), wdata, wstrb));
           REG_ENC_CONTROL: if (wstrb[0]) enc_enable_r <= wdata[ENC_CONTROL_ENABLE];
           REG_ENC_DESC_BASE_LO: begin
@@ -417,12 +478,32 @@ module ym_regs
   assign o_time_load = do_write && (waddr == REG_TIME);
   assign o_time_value = merge(i_time, wdata, wstrb);
 
+  // Select the read value of a window register
+  assign raddr = {ar_addr_r, 2'b00};
+
+  always_comb begin
+    win_read_value = '0;
+    for (int c = 0; c < HARQ_CELLS; c++) begin
+      if (win_cell(raddr) == HARQ_CELL_W'(c)) begin
+        case (win_reg(raddr))
+          WIN_BASE_LO: win_read_value = i_harq_base[c][31:0];
+          WIN_BASE_HI: win_read_value = 32'(i_harq_base[c][HARQ_PAGE_W-1:32]);
+          WIN_LIMIT_LO: win_read_value = i_harq_limit[c][31:0];
+          WIN_LIMIT_HI: win_read_value = 32'(i_harq_limit[c][HARQ_PAGE_W-1:32]);
+          default: begin
+            win_read_value[HARQ_CTRL_ENABLE] = i_harq_enable[c];
+            win_read_value[HARQ_CTRL_COUNT_LSB+:HARQ_COUNT_W] = i_harq_count[c];
+          end
+        endcase
+      end
+    end
+    if (!win_addr(raddr)) win_read_value = '0;
+  end
+
   // Select the read value
   always_comb begin
-    read_value = '0;
-    case ({
-      ar_addr_r, 2'b00
-    })
+    read_value = win_read_value;
+    case (raddr)
       REG_ID: read_value = ID_VALUE;
       REG_VERSION: read_value = VERSION_VALUE;
       REG_BUILD: begin
@@ -430,6 +511,7 @@ module ym_regs
         read_value[16] = DUAL_ISSUE;
         read_value[17] = HARQ_COMPAND;
         read_value[21:20] = 2'(DEC_CORES);
+        read_value[27:24] = 4'(HARQ_CELLS);
       end
       REG_CONTROL: read_value = {30'd0, i_srst_active, enable_r};
       REG_STATUS: begin
@@ -486,6 +568,7 @@ module ym_regs
       REG_ENC_ERR_READ: read_value = counter_r[CNT_ENC_ERR_READ];
       REG_ENC_ERR_WRITE: read_value = counter_r[CNT_ENC_ERR_WRITE];
       REG_ENC_PERF_BLOCKS: read_value = counter_r[CNT_ENC_PERF_BLOCKS];
+      REG_ERR_HARQ_ACC: read_value = counter_r[CNT_ERR_HARQ_ACC];
       default: ;
     endcase
   end
@@ -511,7 +594,7 @@ module ym_regs
   end
 
   assign o_s_axil_bvalid = bvalid_r;
-  assign o_s_axil_bresp = AXI_RESP_OKAY;
+  assign o_s_axil_bresp = bresp_r;
   assign o_s_axil_rvalid = rvalid_r;
   assign o_s_axil_rdata = rdata_r;
   assign o_s_axil_rresp = AXI_RESP_OKAY;
@@ -554,6 +637,11 @@ module ym_regs
   ) && $stable(
       enc_cmpl_cons_r
   ));
+  a_win_answer_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_win_done |-> o_win_valid);
+  a_bresp_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_s_axil_bvalid && o_s_axil_bresp != AXI_RESP_OKAY |-> o_s_axil_bresp == AXI_RESP_SLVERR);
   a_build_cores :
   assert property (@(posedge i_clk) DEC_CORES inside {[1 : MAX_CORES]});
   a_irq_set_wins :

@@ -7,6 +7,7 @@ rtl/lib/macros/fakeregfile_64x64.sv
 rtl/lib/macros/fakeregfile_128x64.sv
 rtl/front/ym_divider.sv
 rtl/front/ym_derive.sv
+rtl/front/ym_part.sv
 rtl/front/ym_desc_fetch.sv
 rtl/front/ym_cb_gen.sv
 rtl/front/ym_cmpl.sv

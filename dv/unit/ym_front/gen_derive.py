@@ -294,6 +294,8 @@ def pack_descriptor(d):
     data[50] = d["slot_blocks_after"] & 0xFF
     data[51] = (data[51] & 0xF0) | d["slot_blocks_after"] >> 8
     data[52] = (data[52] & 0xFC) | d["soft_en"] | d["soft_mode"] << 1
+    # Bits 3:0 of byte 53 name the job's HARQ cell, 0 for the window that covers everything
+    data[53] &= 0xF0
     data[56:64] = d["soft_addr"].to_bytes(8, "little")
     return int.from_bytes(data, "little")
 

@@ -180,6 +180,8 @@ module ym_front_tb;
     .i_perf_core_block(perf_core_block),
     .i_perf_iter(perf_iter),
     .i_perf_soft_block(perf_soft_block),
+    .i_part_release(1'b0),
+    .i_part_release_cell('0),
     .o_time_load(time_load),
     .o_time_value(time_value),
     .i_time(time_count),
@@ -1541,9 +1543,9 @@ module ym_front_tb;
     };
     $display("ym_front_tb: register test");
     expect_reg(REG_ID, ID_VALUE, "reset");
-    expect_reg(REG_VERSION, 32'h0001_0004, "reset");
-    expect_reg(REG_BUILD, 32'(Z_MAX) | (32'(HARQ_COMPAND) << 17) | (32'd1 << 16) | (32'(DEC_CORES) << 20),
-               "reset");
+    expect_reg(REG_VERSION, 32'h0001_0005, "reset");
+    expect_reg(REG_BUILD, 32'(Z_MAX) | (32'(HARQ_COMPAND) << 17) | (32'd1 << 16) | (32'(DEC_CORES) << 20)
+               | (32'd8 << 24), "reset");
     expect_reg(REG_CONTROL, 0, "reset");
     expect_reg(REG_STATUS, 0, "reset");
     expect_reg(REG_DESC_SIZE, 1, "reset");
