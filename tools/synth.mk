@@ -11,7 +11,7 @@ SYN_THREADS ?= $(shell nproc)
 # the memory of a shared build machine; SYN_TOPS=ym_top synthesizes the whole top.
 # One whole decoder core (ym_dec, about 9 GB) times the paths between its units.
 SYN_UNITS := ym_sched ym_shift ym_cnu ym_app ym_term ym_crc_wide \
-  ym_front ym_ingress ym_rrec ym_harq ym_chbuf ym_out ym_budget ym_soft ym_drain ym_dec \
+  ym_front ym_part ym_ingress ym_rrec ym_harq ym_chbuf ym_out ym_budget ym_soft ym_drain ym_dec \
   ym_enc_front ym_enc_in ym_enc_core ym_enc_rm ym_enc_out ym_host_rd_arb ym_host_wr_arb
 SYN_TOPS ?= $(SYN_UNITS)
 SYN_Z_MAX ?= 384
@@ -28,6 +28,7 @@ SYN_UNIT_PARAMS_ym_soft := Z_MAX=$(SYN_Z_MAX) DEC_CORES=2
 SYN_UNIT_PARAMS_ym_dec := Z_MAX=$(SYN_Z_MAX) DUAL_ISSUE=1
 SYN_UNIT_PARAMS_ym_enc_out :=
 SYN_UNIT_PARAMS_ym_host_rd_arb :=
+SYN_UNIT_PARAMS_ym_part := HARQ_CELLS=8
 # Host write sources of ym_top: output, completions, soft output, encoder output and completions
 HOST_WR_PARAMS := SOURCES=5 SOURCE_IDS='{1,2,3,6,7}
 SYN_UNIT_PARAMS_ym_host_wr_arb := $(HOST_WR_PARAMS)
@@ -35,7 +36,7 @@ syn_params = $(if $(filter undefined,$(origin SYN_UNIT_PARAMS_$(1))),Z_MAX=$(SYN
 
 # Layout at the reduced size one unit at a time, the decoder's units apart and
 # the two host arbiters as the top level's own logic
-PNR_BLOCKS ?= ym_front ym_ingress ym_rrec ym_harq ym_chbuf ym_sched ym_app ym_cnu ym_term ym_out \
+PNR_BLOCKS ?= ym_front ym_part ym_ingress ym_rrec ym_harq ym_chbuf ym_sched ym_app ym_cnu ym_term ym_out \
   ym_host_wr_arb ym_budget ym_soft ym_drain ym_enc_front ym_enc_in ym_enc_core ym_enc_rm ym_enc_out \
   ym_host_rd_arb
 PNR_Z_MAX ?= 96
@@ -51,6 +52,7 @@ PNR_BLOCK_PARAMS_ym_budget = DEC_CORES=2
 PNR_BLOCK_PARAMS_ym_soft = Z_MAX=$(PNR_Z_MAX) DEC_CORES=2
 PNR_BLOCK_PARAMS_ym_host_wr_arb = $(HOST_WR_PARAMS)
 PNR_BLOCK_PARAMS_ym_host_rd_arb =
+PNR_BLOCK_PARAMS_ym_part = HARQ_CELLS=8
 PNR_BLOCK_PARAMS_ym_enc_out =
 pnr_params = $(if $(filter undefined,$(origin PNR_BLOCK_PARAMS_$(1))),Z_MAX=$(PNR_Z_MAX),$(PNR_BLOCK_PARAMS_$(1))) $(PNR_PARAMS)
 PNR_TIMEOUT ?= 7200
