@@ -26,12 +26,13 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement, with a block's own utilization, density or macro
-# halo where it needs one. The host arbiters (about 4,000 and 330 pins) and the
-# soft-output drain (about 3,400 pins) have little logic, so their dies are
-# sized by the pin perimeter.
+# halo where it needs one. The host arbiters (about 4,000 and 330 pins), the
+# soft-output drain (about 3,400 pins) and the partition unit (about 2,100
+# pins) have little logic, so their dies are sized by the pin perimeter.
 CORE_UTILIZATION_ym_host_wr_arb = 5
 CORE_UTILIZATION_ym_host_rd_arb = 2
 CORE_UTILIZATION_ym_drain = 3
+CORE_UTILIZATION_ym_part = 12
 
 export CORE_UTILIZATION ?= $(or $(CORE_UTILIZATION_$(DESIGN_NAME)),45)
 export CORE_ASPECT_RATIO = 1
