@@ -249,6 +249,54 @@ read of the previous block, so one buffer suffices. The grant waits for
 the transport-block record because the rate matcher needs Qm before the
 first run.
 
+HARQ partitioning
+-----------------
+
+ym_part sits between ym_derive and the fork to the unit queues in ym_front.
+It holds the windows of the HARQ_CELLS cells (a 52-bit base and limit page,
+an enable bit and an 8-bit in-flight count each), checks each transport
+block against the window of its cell and decides every write of a window
+register. A record stays in the derivation's output register while it is
+checked, so ym_part holds no copy of it, and the fork takes it together with
+the check's result. The check takes three cycles per transport block, which
+the descriptor prefetch hides, so no code block waits for it.
+
+=====  ==========================================================================
+Cycle  Work
+=====  ==========================================================================
+0      The record is taken. The window of its cell is latched, and the pages past
+       the offset's page that the buffer reaches are formed from C W times 66 or
+       50 and the offset within its page, in 64-byte units.
+1      The low 28 bits of limit - base - offset page - pages are summed and the
+       low 26 bits of the address page base + offset page are added.
+2      The high parts of both sums finish. The check passes when the cell is below
+       HARQ_CELLS, its window is enabled and the difference is not negative. The
+       count of the cell takes a pass in this cycle.
+3      The record goes to the fork with the HARQ address base × 4096 + offset in
+       place of harq_addr, or with harq_acc_err set and its derived values 0.
+=====  ==========================================================================
+
+The difference is taken in 55-bit arithmetic, so an offset near 2^64 or a
+window that ends at 2^64 never wraps. A job that fails its check goes to
+every unit as a descriptor error, so none of them runs it, and ym_cmpl
+writes its completion with harq_acc_err and counts it in ERR_HARQ_ACC.
+
+ym_regs hands every write of a window register of a cell below HARQ_CELLS to
+ym_part and gives B only with ym_part's answer, OKAY or SLVERR. A base,
+limit or disable write is decided in its first cycle, and an enable after a
+scan that loads one window per cycle and compares it in the next, so it takes
+HARQ_CELLS + 2 cycles. ym_part takes a new record only while no scan runs,
+and starts a write only while no record is between its cycles 0 and 2, with
+the record first when both arrive together. A check therefore reads and
+counts against one state of the windows, and a write sees every pass decided
+before it.
+
+ym_harq pulses ``i_part_release`` with the cell once per transport block that
+passed its check, when the block has nothing left on either HARQ channel. A
+pass and a release of the same cell in one cycle leave the count as it was.
+The clear of a decode soft reset sets every count to 0 and keeps the
+windows, and the encode soft reset does not reach ym_part.
+
 Host master
 -----------
 

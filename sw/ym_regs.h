@@ -40,12 +40,21 @@
 #define YM_REG_ENC_CMPL_PROD    0x14Cu
 #define YM_REG_ENC_CMPL_CONS    0x150u
 
+/* Per-cell HARQ windows, n = 0 to HARQ_CELLS - 1 */
+#define YM_REG_HARQ_BASE_LO(n)  (0x200u + 16u * (n))
+#define YM_REG_HARQ_BASE_HI(n)  (0x204u + 16u * (n))
+#define YM_REG_HARQ_LIMIT_LO(n) (0x208u + 16u * (n))
+#define YM_REG_HARQ_LIMIT_HI(n) (0x20Cu + 16u * (n))
+#define YM_REG_HARQ_CTRL(n)     (0x300u + 4u * (n))
+#define YM_HARQ_CELLS_MAX       16u
+
 /* Counters, 32 bits, cleared by any write */
 #define YM_REG_ERR_TAG          0x070u
 #define YM_REG_ERR_DESC         0x074u
 #define YM_REG_ERR_LENGTH       0x078u
 #define YM_REG_ERR_HARQ         0x07Cu
 #define YM_REG_ERR_WRITE        0x080u
+#define YM_REG_ERR_HARQ_ACC     0x084u
 #define YM_REG_PERF_BLOCKS      0x090u
 #define YM_REG_PERF_ITERS       0x094u
 #define YM_REG_PERF_BUSY        0x098u
@@ -61,7 +70,7 @@
 
 /* Constant register values */
 #define YM_ID_VALUE             0x594D4C44u
-#define YM_VERSION_VALUE        0x00010004u
+#define YM_VERSION_VALUE        0x00010005u
 #define YM_VERSION_MAJOR_SHIFT  16
 #define YM_VERSION_MAJOR_MASK   0xFFFF0000u
 #define YM_VERSION_MINOR_MASK   0x0000FFFFu
@@ -73,6 +82,8 @@
 #define YM_BUILD_HARQ_COMPAND        (1u << 17)
 #define YM_BUILD_DEC_CORES_SHIFT     20
 #define YM_BUILD_DEC_CORES_MASK      0x00300000u
+#define YM_BUILD_HARQ_CELLS_SHIFT    24
+#define YM_BUILD_HARQ_CELLS_MASK     0x0F000000u
 
 /* CONTROL fields, decode direction */
 #define YM_CONTROL_ENABLE            (1u << 0)
@@ -103,6 +114,22 @@
 #define YM_RING_SIZE_RESET           1u
 #define YM_RING_INDEX_MASK           0x0000FFFFu
 
+/* HARQ window fields; a window covers bytes base * 4096 to limit * 4096 + 4095 */
+#define YM_HARQ_PAGE_SHIFT           12
+#define YM_HARQ_PAGE_HI_MASK         0x000FFFFFu  /* page bits 51:32 in BASE_HI and LIMIT_HI */
+#define YM_HARQ_CTRL_ENABLE          (1u << 0)
+#define YM_HARQ_CTRL_COUNT_SHIFT     8
+#define YM_HARQ_CTRL_COUNT_MASK      0x0000FF00u  /* read-only, jobs in flight */
+
+/*
+ * A base or limit write is taken only while the cell is disabled and its
+ * COUNT is 0. An enable is taken only when limit >= base and the window
+ * overlaps no other window that is enabled or has a nonzero COUNT. A
+ * refused write changes nothing and answers SLVERR, so check BRESP. To move
+ * a window, disable it, wait for COUNT to read 0, write base and limit, and
+ * enable it.
+ */
+
 /* Iteration budget fields */
 #define YM_BUDGET_RESERVE_MASK       0x0000FFFFu
 #define YM_ITER_CYCLES_MASK          0x0000FFFFu
@@ -131,7 +158,8 @@
 #define YM_IRQ_ENC_CMPL              (1u << 5)
 #define YM_IRQ_ENC_RING_HALT         (1u << 6)
 #define YM_IRQ_ENC_CMPL_WRITE_ERR    (1u << 7)
-#define YM_IRQ_ALL                   0x000000FFu
+#define YM_IRQ_HARQ_ACC              (1u << 8)
+#define YM_IRQ_ALL                   0x000001FFu
 
 /* Descriptor layout, byte offsets of little-endian fields */
 #define YM_DESC_BYTES                64u
@@ -153,6 +181,7 @@
 #define YM_DESC_MIN_ITER             49u
 #define YM_DESC_SLOT_BLOCKS_AFTER    50u  /* 16 bits */
 #define YM_DESC_SOFT                 52u  /* soft_en and soft_mode */
+#define YM_DESC_HARQ_CELL            53u  /* bits 3:0 */
 #define YM_DESC_SOFT_ADDR            56u  /* 64 bits */
 
 /* Descriptor byte 2 flags */
@@ -192,12 +221,16 @@
 #define YM_DESC_SOFT_MODE_EXTRINSIC  (1u << 1)
 #define YM_SOFT_ADDR_ALIGN           64u
 
+/* Descriptor byte 53 fields; with harq_en, harq_addr is the offset in the cell's window */
+#define YM_DESC_HARQ_CELL_MASK       0x0Fu
+
 /* Completion entry layout */
 #define YM_CMPL_BYTES                256u
 #define YM_CMPL_TAG                  0u   /* 16 bits */
 #define YM_CMPL_FLAGS                2u
 #define YM_CMPL_NUM_CB               3u
 #define YM_CMPL_ITER_SUM             4u   /* 16 bits */
+#define YM_CMPL_FLAGS2               6u
 #define YM_CMPL_COOKIE               8u   /* 64 bits */
 #define YM_CMPL_END_TIME             16u  /* 32 bits, end time of the last block */
 #define YM_CMPL_CB_STATUS            64u  /* one byte per code block */
@@ -213,6 +246,9 @@
 #define YM_CMPL_FLAG_ALL_CB_OK       (1u << 5)
 #define YM_CMPL_FLAG_DEADLINE_MISS   (1u << 6)
 #define YM_CMPL_FLAG_SOFT_ERR        (1u << 7)
+
+/* Completion byte 6 flags; a job with harq_acc_err was not run, and C is 0 */
+#define YM_CMPL_FLAG2_HARQ_ACC_ERR   (1u << 0)
 
 /* Per-block status byte */
 #define YM_CB_STATUS_CRC_OK          (1u << 7)
