@@ -250,6 +250,7 @@ module ym_regs
   logic [31:0] read_value;
   logic [31:0] win_read_value;
   logic [AXIL_ADDR_W-1:0] raddr;
+  ym_win_reg_t read_reg;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -480,12 +481,13 @@ module ym_regs
 
   // Select the read value of a window register
   assign raddr = {ar_addr_r, 2'b00};
+  assign read_reg = win_reg(raddr);
 
   always_comb begin
     win_read_value = '0;
     for (int c = 0; c < HARQ_CELLS; c++) begin
       if (win_cell(raddr) == HARQ_CELL_W'(c)) begin
-        case (win_reg(raddr))
+        case (read_reg)
           WIN_BASE_LO: win_read_value = i_harq_base[c][31:0];
           WIN_BASE_HI: win_read_value = 32'(i_harq_base[c][HARQ_PAGE_W-1:32]);
           WIN_LIMIT_LO: win_read_value = i_harq_limit[c][31:0];

@@ -1544,8 +1544,10 @@ module ym_front_tb;
     $display("ym_front_tb: register test");
     expect_reg(REG_ID, ID_VALUE, "reset");
     expect_reg(REG_VERSION, 32'h0001_0005, "reset");
-    expect_reg(REG_BUILD, 32'(Z_MAX) | (32'(HARQ_COMPAND) << 17) | (32'd1 << 16) | (32'(DEC_CORES) << 20)
-               | (32'd8 << 24), "reset");
+    expect_reg(
+        REG_BUILD,
+        32'(Z_MAX) | (32'(HARQ_COMPAND) << 17) | (32'd1 << 16) | (32'(DEC_CORES) << 20) | (32'd8 << 24),
+        "reset");
     expect_reg(REG_CONTROL, 0, "reset");
     expect_reg(REG_STATUS, 0, "reset");
     expect_reg(REG_DESC_SIZE, 1, "reset");

@@ -141,8 +141,9 @@ module ym_part_tb;
     if (ref_enable[cell_index]) return 1'b1;
     if (ref_limit[cell_index] < ref_base[cell_index]) return 1'b0;
     for (int m = 0; m < HARQ_CELLS; m++) begin
-      if (m != cell_index && (ref_enable[m] || ref_count[m] != 0)
-          && overlap(ref_base[cell_index], ref_limit[cell_index], ref_base[m], ref_limit[m])) begin
+      if (m != cell_index && (ref_enable[m] || ref_count[m] != 0) && overlap(
+              ref_base[cell_index], ref_limit[cell_index], ref_base[m], ref_limit[m]
+          )) begin
         return 1'b0;
       end
     end
@@ -199,8 +200,17 @@ module ym_part_tb;
   task automatic compare_windows(input string what);
     for (int c = 0; c < HARQ_CELLS; c++) begin
       if (dut_base[c] !== ref_base[c] || dut_limit[c] !== ref_limit[c] || dut_enable[c] !== ref_enable[c])
-        fail($sformatf("%s: window %0d is %h..%h enable %b, expected %h..%h enable %b", what, c,
-                       dut_base[c], dut_limit[c], dut_enable[c], ref_base[c], ref_limit[c], ref_enable[c]));
+        fail($sformatf(
+             "%s: window %0d is %h..%h enable %b, expected %h..%h enable %b",
+             what,
+             c,
+             dut_base[c],
+             dut_limit[c],
+             dut_enable[c],
+             ref_base[c],
+             ref_limit[c],
+             ref_enable[c]
+             ));
       if (int'(dut_count[c]) != ref_count[c])
         fail($sformatf("%s: count %0d is %0d, expected %0d", what, c, dut_count[c], ref_count[c]));
     end
@@ -248,8 +258,14 @@ module ym_part_tb;
     bit expect_taken;
     do_write(cell_index, kind, data, strb, taken, expect_taken);
     if (taken != expect_taken)
-      fail($sformatf("%s: write of cell_index %0d reg %s %s, expected %s", what, cell_index, kind.name(),
-                     taken ? "taken" : "refused", expect_taken ? "taken" : "refused"));
+      fail($sformatf(
+           "%s: write of cell %0d reg %s %s, expected %s",
+           what,
+           cell_index,
+           kind.name(),
+           taken ? "taken" : "refused",
+           expect_taken ? "taken" : "refused"
+           ));
   endtask
 
   task automatic set_window(input int cell_index, input logic [HARQ_PAGE_W-1:0] base,
@@ -343,10 +359,16 @@ module ym_part_tb;
           if (entry.outcome_a == 1) ref_count[entry.tb.job.harq_cell]--;
           if (outcome == 1) ref_count[entry.tb.job.harq_cell]++;
         end else begin
-          fail($sformatf("record of tag %h cell_index %0d offset %h: got harq_addr %h acc_err %b, expected %h %b",
-                         entry.tb.job.tag, entry.tb.job.harq_cell, entry.tb.job.harq_addr,
-                         out_tb.job.harq_addr, out_tb.harq_acc_err, entry.expect_a.job.harq_addr,
-                         entry.expect_a.harq_acc_err));
+          fail($sformatf(
+               "record of tag %h cell %0d offset %h: got harq_addr %h acc_err %b, expected %h %b",
+               entry.tb.job.tag,
+               entry.tb.job.harq_cell,
+               entry.tb.job.harq_addr,
+               out_tb.job.harq_addr,
+               out_tb.harq_acc_err,
+               entry.expect_a.job.harq_addr,
+               entry.expect_a.harq_acc_err
+               ));
         end
       end
       if (outcome == 1) begin
@@ -466,8 +488,8 @@ module ym_part_tb;
   task automatic test_write_rules();
     bit taken;
     $display("ym_part_tb: write rules");
-    write_expect(0, WIN_BASE_LO, 32'h1234, 4'hF, "base of enabled cell_index 0");
-    write_expect(1, WIN_BASE_LO, 32'h0000_1000, 4'hF, "base of disabled cell_index 1");
+    write_expect(0, WIN_BASE_LO, 32'h1234, 4'hF, "base of enabled cell 0");
+    write_expect(1, WIN_BASE_LO, 32'h0000_1000, 4'hF, "base of disabled cell 1");
     write_expect(1, WIN_BASE_LO, 32'hAB00_0000, 4'h8, "strobed base byte 3");
     write_expect(1, WIN_BASE_HI, 32'hFFFF_FFFF, 4'hF, "base high bits 31:20 dropped");
     write_expect(1, WIN_BASE_HI, 32'h0, 4'h7, "base high three bytes");
@@ -578,7 +600,9 @@ module ym_part_tb;
           ym_tb_ctx_t tb;
           cell_index = $urandom_range(HARQ_CELLS + 1);
           tb = random_record(cell_index % HARQ_CELLS_MAX, 0);
-          case ($urandom_range(5))
+          case ($urandom_range(
+              5
+          ))
             0: offset = {$urandom, $urandom};
             1: offset = 64'hFFFF_FFFF_FFFF_FFC0 - 64'($urandom_range(4096) * 64);
             2: offset = 64'($urandom_range(1 << 20) * 64);
@@ -614,7 +638,9 @@ module ym_part_tb;
           bit taken;
           cell_index = $urandom_range(HARQ_CELLS - 1);
           kind = ym_win_reg_t'($urandom_range(4));
-          case ($urandom_range(3))
+          case ($urandom_range(
+              3
+          ))
             0: data = $urandom;
             1: data = $urandom_range(64);
             2: data = 32'(ref_base[cell_index][31:0] + $urandom_range(64));
@@ -626,12 +652,19 @@ module ym_part_tb;
             if ($urandom_range(7) == 0) strb = 4'($urandom);
           end
           if (kind == WIN_BASE_HI || kind == WIN_LIMIT_HI) begin
-            if ($urandom_range(3) != 0) data = (kind == WIN_LIMIT_HI && $urandom_range(1)) ? 32'hF_FFFF : 32'd0;
+            if ($urandom_range(3) != 0)
+              data = (kind == WIN_LIMIT_HI && $urandom_range(1)) ? 32'hF_FFFF : 32'd0;
           end
           do_write(cell_index, kind, data, strb, taken, expect_taken);
           if (taken != expect_taken)
-            fail($sformatf("random write %0d of cell_index %0d reg %s: %s, expected %s", n, cell_index, kind.name(),
-                           taken ? "taken" : "refused", expect_taken ? "taken" : "refused"));
+            fail($sformatf(
+                 "random write %0d of cell %0d reg %s: %s, expected %s",
+                 n,
+                 cell_index,
+                 kind.name(),
+                 taken ? "taken" : "refused",
+                 expect_taken ? "taken" : "refused"
+                 ));
           repeat ($urandom_range(8)) @(posedge clk);
         end
         writes_done = 1'b1;
@@ -749,7 +782,7 @@ module ym_part_tb;
     $display("ym_part_tb: %0d writes taken, %0d refused, %0d cycles with a pass and a release of one cell",
              writes_taken, writes_refused, pass_release_cycles);
     if (passes < 100 || fails < 100) fail("too few passes or fails");
-    if (pass_release_cycles == 0) fail("no pass met a release of its cell_index");
+    if (pass_release_cycles == 0) fail("no pass met a release of its cell");
     if (errors == 0) $display("PASS ym_part");
     else $error("ym_part_tb: %0d errors", errors);
     $finish;
