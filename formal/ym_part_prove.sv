@@ -10,7 +10,7 @@ module ym_part_prove
   input  logic i_srst_clear,
   input  logic i_tb_valid,
   input  ym_tb_ctx_t i_tb,
-  input  logic i_tb_ready,
+  input  logic i_take,
   input  logic i_win_valid,
   input  logic [HARQ_CELL_W-1:0] i_win_cell,
   input  ym_win_reg_t i_win_reg,
@@ -32,9 +32,10 @@ module ym_part_prove
   assume property (@(posedge i_clk) !init_r || !i_rst_n);
 
   // Design under proof
-  logic tb_ready;
-  logic out_valid;
-  ym_tb_ctx_t out_tb;
+  logic checked;
+  logic pass;
+  logic harq_acc_err;
+  logic [AXI_ADDR_W-1:0] harq_addr;
   logic win_done;
   logic win_refused;
   logic [HARQ_PAGE_W-1:0] base[HARQ_CELLS];
@@ -49,11 +50,12 @@ module ym_part_prove
     .i_rst_n(i_rst_n),
     .i_srst_clear(i_srst_clear),
     .i_tb_valid(i_tb_valid),
-    .o_tb_ready(tb_ready),
     .i_tb(i_tb),
-    .o_tb_valid(out_valid),
-    .i_tb_ready(i_tb_ready),
-    .o_tb(out_tb),
+    .o_checked(checked),
+    .o_pass(pass),
+    .o_harq_acc_err(harq_acc_err),
+    .o_harq_addr(harq_addr),
+    .i_take(i_take),
     .i_win_valid(i_win_valid),
     .i_win_cell(i_win_cell),
     .i_win_reg(i_win_reg),

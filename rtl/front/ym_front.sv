@@ -176,8 +176,10 @@ module ym_front
   ym_job_t job;
   logic derive_busy;
   logic derive_valid;
-  logic derive_ready;
   ym_tb_ctx_t derive_tb;
+  logic part_pass;
+  logic part_harq_acc_err;
+  logic [AXI_ADDR_W-1:0] part_harq_addr;
   logic tb_valid;
   logic tb_ready;
   ym_tb_ctx_t tb;
@@ -372,7 +374,7 @@ module ym_front
     .o_job_ready(job_ready),
     .i_job(job),
     .o_tb_valid(derive_valid),
-    .i_tb_ready(derive_ready),
+    .i_tb_ready(tb_ready),
     .o_tb(derive_tb),
     .o_busy(derive_busy)
   );
@@ -385,11 +387,12 @@ module ym_front
     .i_rst_n(i_rst_n),
     .i_srst_clear(srst_clear),
     .i_tb_valid(derive_valid),
-    .o_tb_ready(derive_ready),
     .i_tb(derive_tb),
-    .o_tb_valid(tb_valid),
-    .i_tb_ready(tb_ready),
-    .o_tb(tb),
+    .o_checked(tb_valid),
+    .o_pass(part_pass),
+    .o_harq_acc_err(part_harq_acc_err),
+    .o_harq_addr(part_harq_addr),
+    .i_take(tb_ready),
     .i_win_valid(win_valid),
     .i_win_cell(win_cell),
     .i_win_reg(win_reg),
@@ -404,6 +407,25 @@ module ym_front
     .o_enable(harq_enable),
     .o_count(harq_count)
   );
+
+  // Give a passed record its HARQ address, and a failed one zero derived values
+  always_comb begin
+    tb = derive_tb;
+    if (part_pass) tb.job.harq_addr = part_harq_addr;
+    if (part_harq_acc_err) begin
+      tb.harq_acc_err = 1'b1;
+      tb.num_cb = '0;
+      tb.kprime = '0;
+      tb.zc = '0;
+      tb.ils = '0;
+      tb.ncb = '0;
+      tb.k0 = '0;
+      tb.e_lo = '0;
+      tb.e_hi = '0;
+      tb.num_lo = '0;
+      tb.tb_crc24 = 1'b0;
+    end
+  end
 
   // Hand a job that failed its check to the units as a descriptor error, so that none runs it
   assign not_run = tb.desc_err || tb.harq_acc_err;

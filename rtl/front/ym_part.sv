@@ -9,15 +9,17 @@ module ym_part
   input  logic i_rst_n,
   input  logic i_srst_clear,
 
-  // Records from the derivation
+  // Record held by the derivation, and its result until the fork takes it
   input  logic i_tb_valid,
-  output logic o_tb_ready,
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the fields of the check are read
   input  ym_tb_ctx_t i_tb,
-
-  // Checked records to the fork
-  output logic o_tb_valid,
-  input  logic i_tb_ready,
-  output ym_tb_ctx_t o_tb,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output logic o_checked,
+  output logic o_pass,
+  output logic o_harq_acc_err,
+  output logic [AXI_ADDR_W-1:0] o_harq_addr,
+  input  logic i_take,
 
   // Window register writes from the register slave
   input  logic i_win_valid,
@@ -76,7 +78,7 @@ module ym_part
   logic cell_ok;
   logic [WSEL_W:0] col_words;
   logic [BLOCK_WORDS_W-1:0] block_words;
-  logic [PRODUCT_W-1:0] units;
+  logic [PRODUCT_W-1:0] buffer_units;
   logic [PAGE_W-1:0] offset_page;
   logic chk_needed_r;
   logic chk_enable_r;
@@ -152,7 +154,7 @@ module ym_part
   assign col_words = i_tb.job.compand ? (WSEL_W + 1)'(((12'(i_tb.zc) << 2) + 12'(i_tb.zc) + 12'd511) >> 9)
                                       : words_per_col(i_tb.zc);
   assign block_words = BLOCK_WORDS_W'(i_tb.num_cb) * BLOCK_WORDS_W'(col_words);
-  assign units = i_tb.job.bg2 ? (PRODUCT_W'(block_words) << 5) + (PRODUCT_W'(block_words) << 4)
+  assign buffer_units = i_tb.job.bg2 ? (PRODUCT_W'(block_words) << 5) + (PRODUCT_W'(block_words) << 4)
                                   + (PRODUCT_W'(block_words) << 1)
                               : (PRODUCT_W'(block_words) << 6) + (PRODUCT_W'(block_words) << 1);
   assign offset_page = i_tb.job.harq_addr[AXI_ADDR_W-1:HARQ_PAGE_LSB];
@@ -173,7 +175,7 @@ module ym_part
         end
       end
       if (!cell_ok) chk_enable_r <= 1'b0;
-      chk_pages_r <= PAGES_W'((units + PRODUCT_W'(i_tb.job.harq_addr[HARQ_PAGE_LSB-1:6])
+      chk_pages_r <= PAGES_W'((buffer_units + PRODUCT_W'(i_tb.job.harq_addr[HARQ_PAGE_LSB-1:6])
                                + PRODUCT_W'(HEADER_UNITS_LESS_ONE)) >> 6);
     end
   end
@@ -217,7 +219,7 @@ module ym_part
       step1_r <= accept;
       step2_r <= step1_r;
       if (step2_r) done_r <= 1'b1;
-      else if (i_tb_ready) done_r <= 1'b0;
+      else if (i_take) done_r <= 1'b0;
     end
   end
 
@@ -229,27 +231,11 @@ module ym_part
     end
   end
 
-  // Hand the record on with the HARQ address, or as a job that is not run
-  always_comb begin
-    o_tb = i_tb;
-    if (pass_r) o_tb.job.harq_addr = addr_r;
-    if (fail_r) begin
-      o_tb.harq_acc_err = 1'b1;
-      o_tb.num_cb = '0;
-      o_tb.kprime = '0;
-      o_tb.zc = '0;
-      o_tb.ils = '0;
-      o_tb.ncb = '0;
-      o_tb.k0 = '0;
-      o_tb.e_lo = '0;
-      o_tb.e_hi = '0;
-      o_tb.num_lo = '0;
-      o_tb.tb_crc24 = 1'b0;
-    end
-  end
-
-  assign o_tb_valid = done_r;
-  assign o_tb_ready = done_r && i_tb_ready;
+  // Hold the result until the fork takes the record
+  assign o_checked = done_r;
+  assign o_pass = pass_r;
+  assign o_harq_acc_err = fail_r;
+  assign o_harq_addr = addr_r;
 
   // Window writes
 
@@ -398,20 +384,28 @@ module ym_part
   a_check_or_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(check_busy && (write_go || wr_state_r == WR_SCAN)) && !(accept && write_go));
-  a_out_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tb_valid && !i_tb_ready |=> $past(
+  a_result_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_checked && !i_take |=> $past(
       i_srst_clear
-  ) || (o_tb_valid && $stable(
-      o_tb
+  ) || (o_checked && $stable(
+      o_pass
+  ) && $stable(
+      o_harq_acc_err
+  ) && $stable(
+      o_harq_addr
   )));
-  a_in_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tb_valid && !o_tb_ready |=> $past(
+  a_record_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tb_valid && !(o_checked && i_take) |=> $past(
       i_srst_clear
   ) || (i_tb_valid && $stable(
       i_tb
   )));
-  a_out_held_record :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tb_valid |-> i_tb_valid);
+  a_result_held_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_checked |-> i_tb_valid);
+  a_take_checked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> o_checked);
+  a_one_result :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_pass && o_harq_acc_err));
   a_win_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_win_valid && !o_win_done |=> i_win_valid
     && $stable(
@@ -426,8 +420,7 @@ module ym_part
   a_win_answer_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_win_done |-> i_win_valid ##1 !o_win_done);
   a_release_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_release |-> 32'(i_release_cell) < HARQ_CELLS);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_release |-> 32'(i_release_cell) < HARQ_CELLS);
 
   for (genvar c = 0; c < HARQ_CELLS; c++) begin : g_cell_checks
     logic pass_here;
@@ -451,8 +444,7 @@ module ym_part
     a_count_above_zero :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) release_here |-> count_r[c] != '0);
     a_count_below_max :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pass_here && !release_here |-> count_r[c] != '1);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) pass_here && !release_here |-> count_r[c] != '1);
     a_pass_enabled :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) pass_here |-> enable_r[c]);
 

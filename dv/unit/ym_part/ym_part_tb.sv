@@ -26,6 +26,10 @@ module ym_part_tb;
   // DUT ports
   logic in_valid;
   logic in_ready;
+  logic checked;
+  logic pass;
+  logic harq_acc_err;
+  logic [AXI_ADDR_W-1:0] harq_addr;
   ym_tb_ctx_t in_tb;
   logic out_valid;
   logic out_ready;
@@ -51,11 +55,12 @@ module ym_part_tb;
     .i_rst_n(rst_n),
     .i_srst_clear(srst_clear),
     .i_tb_valid(in_valid),
-    .o_tb_ready(in_ready),
     .i_tb(in_tb),
-    .o_tb_valid(out_valid),
-    .i_tb_ready(out_ready),
-    .o_tb(out_tb),
+    .o_checked(checked),
+    .o_pass(pass),
+    .o_harq_acc_err(harq_acc_err),
+    .o_harq_addr(harq_addr),
+    .i_take(in_ready),
     .i_win_valid(win_valid),
     .i_win_cell(win_cell),
     .i_win_reg(win_reg),
@@ -311,7 +316,17 @@ module ym_part_tb;
     end
   end
 
+  // Take a checked record as the fork does, and form the record it hands on
   always @(negedge clk) out_ready = ($urandom_range(99) >= out_bp);
+
+  assign out_valid = checked;
+  assign in_ready = checked && out_ready;
+
+  always_comb begin
+    out_tb = in_tb;
+    if (pass) out_tb.job.harq_addr = harq_addr;
+    if (harq_acc_err) out_tb = expected_record(in_tb, 2, '0);
+  end
 
   // Expected outcomes of a record as it is presented. A record presented while a write is
   // under way may be decided on either side of it, and a pass counts from its presentation.
