@@ -74,13 +74,13 @@ module ym_part
   logic done_r;
   logic check_busy;
   logic accept;
+  logic needed;
   logic [HARQ_CELL_W-1:0] job_cell;
   logic cell_ok;
   logic [WSEL_W:0] col_words;
   logic [BLOCK_WORDS_W-1:0] block_words;
   logic [PRODUCT_W-1:0] buffer_units;
   logic [PAGE_W-1:0] offset_page;
-  logic chk_needed_r;
   logic chk_enable_r;
   logic [HARQ_CELL_W-1:0] chk_cell_r;
   logic [PAGE_W-1:0] chk_base_r;
@@ -147,6 +147,7 @@ module ym_part
   // against one state of the windows
   assign check_busy = step1_r || step2_r;
   assign accept = i_tb_valid && !check_busy && !done_r && (wr_state_r != WR_SCAN);
+  assign needed = i_tb.job.harq_en && !i_tb.desc_err;
 
   // Size the buffer in 64-byte units, C S / 64 being C W times 66 or 50
   assign job_cell = i_tb.job.harq_cell;
@@ -162,7 +163,6 @@ module ym_part
   // Latch the window and the pages past the offset's page that the buffer reaches
   always_ff @(posedge i_clk) begin
     if (accept) begin
-      chk_needed_r <= i_tb.job.harq_en && !i_tb.desc_err;
       chk_cell_r <= job_cell;
       chk_enable_r <= 1'b0;
       chk_base_r <= '0;
@@ -206,9 +206,10 @@ module ym_part
     end
   end
 
-  // Decide in the second step and count the pass in the same cycle
-  assign pass_now = step2_r && chk_needed_r && chk_enable_r && !slack_hi[SLACK_HI_W-1];
-  assign fail_now = step2_r && chk_needed_r && !pass_now;
+  // Decide in the second step and count the pass in the same cycle. A record that needs no
+  // check is handed on in the cycle after it is taken.
+  assign pass_now = step2_r && chk_enable_r && !slack_hi[SLACK_HI_W-1];
+  assign fail_now = step2_r && !pass_now;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_srst_clear) begin
@@ -216,15 +217,18 @@ module ym_part
       step2_r <= 1'b0;
       done_r <= 1'b0;
     end else begin
-      step1_r <= accept;
+      step1_r <= accept && needed;
       step2_r <= step1_r;
-      if (step2_r) done_r <= 1'b1;
+      if (step2_r || (accept && !needed)) done_r <= 1'b1;
       else if (i_take) done_r <= 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (step2_r) begin
+    if (accept) begin
+      pass_r <= 1'b0;
+      fail_r <= 1'b0;
+    end else if (step2_r) begin
       pass_r <= pass_now;
       fail_r <= fail_now;
       addr_r <= {addr_hi, addr_lo_r[ADDR_LO_W-1:0], i_tb.job.harq_addr[HARQ_PAGE_LSB-1:0]};
