@@ -259,7 +259,9 @@ block against the window of its cell and decides every write of a window
 register. A record stays in the derivation's output register while it is
 checked, so ym_part holds no copy of it, and the fork takes it together with
 the check's result. The check takes three cycles per transport block, which
-the descriptor prefetch hides, so no code block waits for it.
+the descriptor prefetch hides, so no code block waits for it. A record that
+needs no check (an illegal descriptor, or harq_en 0) goes to the fork in the
+cycle after it is taken.
 
 =====  ==========================================================================
 Cycle  Work
