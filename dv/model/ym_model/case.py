@@ -6,7 +6,7 @@ from pathlib import Path
 
 import numpy as np
 
-from . import budget, regs, soft, tables
+from . import budget, part, regs, soft, tables
 from .derive import code_block_geometry, derive
 from .descriptor import DESC_BYTES, Descriptor
 from .enc_case import EncodeCase
@@ -78,6 +78,7 @@ JOB_KEYS = set(JOB_DEFAULTS) | {
     "raw", "raw_add", "new_data", "packet_beats", "name",
     "preload", "after_reset", "complete", "inject", "desc_read_err", "block_snr_db",
     "min_iter", "expect_late", "sweep", "raw_bytes", "soft_addr", "loopback", "missing_packet",
+    "harq_cell", "harq_offset",
 }
 
 # Fields of a loopback decode job taken from its encode job
@@ -108,6 +109,8 @@ class PreparedJob:
     info_bits: np.ndarray = None
     phase: str = "main"             # preload, main or after (the soft reset)
     ring: int = 0                   # ring entry within its phase
+    check: str = None               # outcome of the HARQ window check, None when not checked
+    harq_offset: int = 0            # harq_addr as the descriptor carries it
 
     @property
     def beats(self):
@@ -143,6 +146,7 @@ def _nominal_desc(spec, index, case_seed):
         budget_en=int(spec["budget_en"]), slot=int(spec["slot"]),
         min_iter=int(spec.get("min_iter", 1 if spec["budget_en"] else 0)),
         soft_en=int(spec["soft_en"]), soft_mode=int(spec["soft_mode"]),
+        harq_cell=int(spec.get("harq_cell", 0)),
     )
     if isinstance(spec["slot_blocks_after"], int):
         desc.slot_blocks_after = spec["slot_blocks_after"]
@@ -257,6 +261,10 @@ class CaseBuilder:
         self.log = []
         self.enc = EncodeCase(case, self.config, self.seed, name) if case.get("enc_jobs") else None
         self.stalled = None
+        self.part = part.Partition()
+        self.part_lines = []
+        self.part_used = bool(self.config.get("windows") or case.get("ops")
+                              or any(s.get("harq_cell") for s in self.specs))
 
     # Addresses
     def _layout(self, descs):
@@ -301,6 +309,9 @@ class CaseBuilder:
         for spec, desc in zip(self.specs, descs):
             if desc.harq_en:
                 desc.harq_addr = self.harq_addr[spec["harq"]]
+                if "harq_offset" in spec:
+                    desc.harq_addr = int(spec["harq_offset"])
+                    self.harq_addr[spec["harq"]] = desc.harq_addr
 
     def _link_loopback(self):
         """A loopback decode job takes the parameters of its encode job."""
@@ -460,7 +471,7 @@ class CaseBuilder:
             for kind in job.spec.get("inject") or {}:
                 if kind not in INJECT_KINDS:
                     raise ValueError(f"job {job.index}: unknown inject kind {kind}")
-                if self.soft_reset or not int(self.config["serial"]):
+                if self.soft_reset or not (int(self.config["serial"]) or self.case.get("ops")):
                     raise ValueError(f"job {job.index}: {kind} needs serial 1, because only then "
                                      "the burst order across jobs is fixed")
 
@@ -468,9 +479,11 @@ class CaseBuilder:
     def run(self):
         harq = ByteMemory()
         self.harq_init = ByteMemory()
+        self._setup_windows()
         if self.config["harq_init"] == "random":
             rng = _rng(self.seed, 11)
-            for buf, addr in self.harq_addr.items():
+            for buf in self.harq_addr:
+                addr = self._buffer_abs(buf)
                 users = [j for j in self.jobs
                          if j.spec.get("harq") == buf and j.params.legal and j.desc.harq_en]
                 size = max((buffer_bytes(j.params.bg, j.params.zc, j.params.C, j.desc.compand)
@@ -495,6 +508,9 @@ class CaseBuilder:
         # Earlier transmissions held in the HARQ memory at the start
         self._phases()
         for job in (j for j in self.jobs if j.phase == "preload"):
+            self._check(job, count=False)
+            if not part.passed(job.check):
+                raise ValueError(f"job {job.index}: a preloaded job must pass its window check")
             outcome = model.run(job.desc, job.packets[-1].llrs)
             self._log_job(job, outcome, "preloaded")
         self._patch_harq(harq)
@@ -505,6 +521,8 @@ class CaseBuilder:
 
         if self.soft_reset:
             self._run_soft_reset(model)
+        elif self.case.get("ops"):
+            self._run_ops(model)
         else:
             self._run_main(model)
         if self.enc:
@@ -521,7 +539,7 @@ class CaseBuilder:
             buf = entry["harq"]
             if buf not in self.harq_addr:
                 raise ValueError(f"harq_patch: no job uses HARQ buffer {buf}")
-            addr = self.harq_addr[buf] + int(entry.get("byte", 0))
+            addr = self._buffer_abs(buf) + int(entry.get("byte", 0))
             value = int(harq.read(addr, 1)[0]) | int(entry["set"])
             harq.write(addr, np.array([value & 0xFF], dtype=np.uint8))
             self.log.append(f"HARQ buffer {buf} byte {int(entry.get('byte', 0))} set to {value:#04x} "
@@ -565,12 +583,16 @@ class CaseBuilder:
                     bus.write_errors.add(index)
                 self.injects.append((kind, index, job.index, int(n)))
 
-    def _complete(self, model, job, label=""):
+    def _complete(self, model, job, label="", release=True):
+        self._check(job)
         self._place_injects(model, job)
         reads, writes = model.harq_bus.reads, model.harq_bus.writes
         host_writes = model.host_bus.writes
         soft_writes = model.soft_bus.writes
-        outcome = model.run(job.desc, job.packets[-1].llrs, self._cmpl_addr(job))
+        outcome = model.run(job.desc, job.packets[-1].llrs, self._cmpl_addr(job),
+                            access_err=self._access_err(job))
+        if release:
+            self._release(job)
         for kind, index, owner, n in self.injects:
             if owner != job.index:
                 continue
@@ -587,7 +609,7 @@ class CaseBuilder:
         self.outcomes[job.index] = outcome
         if job.spec.get("loopback") is not None:
             self._check_loopback(job, outcome)
-        if not outcome.desc_err:
+        if not outcome.desc_err and not outcome.access_err:
             self._expect_output(job.desc, outcome)
             if outcome.soft_export:
                 self._check_soft_order(job, outcome)
@@ -634,6 +656,7 @@ class CaseBuilder:
                 if job is not self.main[-1] or int(self.config["serial"]):
                     raise ValueError(f"job {job.index}: a missing packet needs the last job and serial 0")
                 self.stalled = job
+                self._check(job)
                 self.expect_completions = len(self.outcomes)
                 self.log.append(f"job {job.index} tag {job.desc.tag:#06x}: packet never sent, no completion")
                 continue
@@ -657,6 +680,11 @@ class CaseBuilder:
 
     def _forget_job(self, model, job):
         """A job cut by the soft reset: its output and HARQ writes are unknown."""
+        self._check(job)
+        if self._access_err(job):
+            self.log.append(f"job {job.index} tag {job.desc.tag:#06x}: cut by the soft reset after its "
+                            "window check failed")
+            return
         if job.desc.harq_en and job.params.legal:
             p = job.params
             self.uncertain.add(job.desc.harq_addr)
@@ -702,6 +730,7 @@ class CaseBuilder:
                     self._complete(model, job, "before the soft reset")
                 else:
                     # Its HARQ writes were issued before the target's, so they finish
+                    self._check(job)
                     self._place_injects(model, job)
                     outcome = model.run(job.desc, job.packets[-1].llrs)
                     self._log_job(job, outcome, "no completion")
@@ -711,6 +740,7 @@ class CaseBuilder:
                 raise ValueError("the cut job needs HARQ")
 
             # Number the cut job's writes on a copy, then keep what the reset leaves for certain
+            self._check(target)
             before = model.harq_bus.writes
             trial = Subsystem(model.z_max, model.compand_build, model.harq.copy())
             trial.harq_bus.writes = before
@@ -747,6 +777,7 @@ class CaseBuilder:
                 raise ValueError("jobs that complete before the reset come first")
         if "at_host" not in cfg and ("at_beat" in cfg or completed or self.main[0] is target):
             self.completions_before_reset = len(completed)
+        self._windows_after_soft_reset()
 
         # Jobs after the reset run from ring entry 0
         for job in self.after:
@@ -766,6 +797,7 @@ class CaseBuilder:
         if any(j.spec.get("complete") for j in self.main):
             raise ValueError("soft_reset at_host completes the jobs before the last one by itself")
         before, target = self.main[:-1], self.main[-1]
+        self._check(target)
         if not target.params.legal:
             raise ValueError("the job cut at a host burst needs a legal descriptor")
         outputs = soft_bursts = drains = 0
@@ -831,6 +863,235 @@ class CaseBuilder:
         ]
         if before:
             self.soft_reset_lines.append(f"soft_reset_after_completions {len(before)}")
+
+
+    # HARQ windows
+    def _setup_windows(self):
+        """Window writes of the setup, each with the response the rules give."""
+        self.part_lines.append("# setup")
+        for entry in self.config.get("windows") or []:
+            self._window_writes("setup", entry)
+
+    def _window_writes(self, phase, entry, known=None):
+        cell = int(entry["cell"])
+        base, limit = int(entry["base"]), int(entry["limit"])
+        if cell < self.part.cells and self.part.windows[cell].enable:
+            self._part_write(phase, part.window_addr(cell, "ctrl"), 0, 0xF, known)
+        for field, value in (("base_lo", base & 0xFFFFFFFF), ("base_hi", base >> 32),
+                             ("limit_lo", limit & 0xFFFFFFFF), ("limit_hi", limit >> 32)):
+            self._part_write(phase, part.window_addr(cell, field), value, 0xF, known)
+        if int(entry.get("enable", 1)):
+            self._part_write(phase, part.window_addr(cell, "ctrl"), 1, 0xF, known)
+
+    def _part_write(self, phase, addr, data, strb, known=None):
+        cause = self.part.write(addr, data, strb, known)
+        resp = 0 if cause == "none" else 2
+        self.part_lines.append(f"{phase} write {addr:#x} {data & 0xFFFFFFFF:#x} {strb:#x} {resp} "
+                               f"{part.REFUSE_CAUSES.index(cause)}")
+        self.log.append(f"{phase}: {part.register_name(addr)} = {data:#x} (strobes {strb:#x}) "
+                        f"{'taken' if cause == 'none' else 'refused, ' + cause}")
+        return cause
+
+    def _part_read(self, phase, addr, count_exact=True):
+        value = self.part.read(addr)
+        mask = 0xFFFFFFFF
+        if not count_exact and part.CTRL_BASE <= addr < part.CTRL_BASE + 4 * part.CELL_SLOTS:
+            mask &= ~part.COUNT_MASK
+        self.part_lines.append(f"{phase} read {addr:#x} {value:#x} {mask:#x}")
+
+    def _buffer_abs(self, buf):
+        """Address of a HARQ buffer in the windows of the setup, from its first job."""
+        for job in self.jobs:
+            if job.spec.get("harq") == buf and job.desc.harq_en:
+                if job.check is not None:
+                    return job.desc.harq_addr if part.passed(job.check) else job.harq_offset
+                window = self.part.windows[job.desc.harq_cell % self.part.cells]
+                return ((window.base << part.PAGE_BITS) + job.desc.harq_addr) & part.ADDR_MASK
+        return self.harq_addr[buf]
+
+    def _check(self, job, count=True):
+        """Window check of a legal HARQ job, once, in descriptor order."""
+        d, p = job.desc, job.params
+        if job.check is not None or not (p.legal and d.harq_en):
+            return
+        job.harq_offset = d.harq_addr
+        cause, absolute = self.part.check(d.harq_cell, d.harq_addr, part.footprint(p, d.compand))
+        job.check = cause
+        job.counted = False
+        if part.passed(cause):
+            d.harq_addr = absolute
+            if count:
+                self.part.counts[d.harq_cell] += 1
+                job.counted = True
+            if job.phase != "preload":
+                self.part_lines.append(f"buffer {d.harq_cell:#x} {absolute:#x} "
+                                       f"{part.footprint(p, d.compand):#x}")
+        self.log.append(f"job {job.index}: cell {d.harq_cell} offset {job.harq_offset:#x} "
+                        f"{'passes, address ' + hex(absolute) if part.passed(cause) else 'fails: ' + cause}")
+
+    @staticmethod
+    def _access_err(job):
+        return job.check is not None and not part.passed(job.check)
+
+    def _release(self, job):
+        """The job's count is given back, its HARQ traffic has ended."""
+        if getattr(job, "counted", False):
+            self.part.counts[job.desc.harq_cell] -= 1
+            job.counted = False
+
+    def _windows_after_soft_reset(self):
+        """Counts cleared, windows kept, then the write held in the reset and the read-back."""
+        self.part_lines.append(f"srst_counts {int(any(self.part.counts))}")
+        for job in self.jobs:
+            job.counted = False
+        self.part.counts = [0] * self.part.cells
+        held = self.config.get("soft_reset_held_write")
+        if held is not None:
+            addr = int(held["addr"]) & ~3
+            if part.WIN_BASE <= addr < part.CTRL_BASE + 4 * part.CELL_SLOTS:
+                if self.part.write(addr, int(held["value"]), 0xF) != "none":
+                    raise ValueError("the write held in the soft reset must be taken")
+        if self.part_used:
+            for cell in list(range(self.part.cells)) + [self.part.cells]:
+                for field in ("base_lo", "base_hi", "limit_lo", "limit_hi", "ctrl"):
+                    self._part_read("srst", part.window_addr(cell, field))
+
+    def _part_regs(self):
+        """Window registers and the HARQ access counter at the end of the case."""
+        if not self.part_used:
+            return []
+        out = []
+        for cell in list(range(self.part.cells)) + [self.part.cells, part.CELL_SLOTS - 1]:
+            for field in ("base_lo", "base_hi", "limit_lo", "limit_hi", "ctrl"):
+                addr = part.window_addr(cell, field)
+                out.append((addr, self.part.read(addr), 0xFFFFFFFF))
+        errors = sum(o.access_err for o in self.outcomes.values())
+        out.append((part.ERR_HARQ_ACC, errors, 0xFFFFFFFF))
+        return out
+
+    # Register operations in traffic
+    def _run_ops(self, model):
+        """Jobs posted, packets let through and window registers written in the case's order.
+
+        The model never guesses the order of a check and a write: a write with a check
+        still open, or whose outcome depends on a count that timing decides, fails the case.
+        """
+        if int(self.config["serial"]):
+            raise ValueError("a case with ops runs with serial 0")
+        jobs = self.main
+        ends, beats = [], 0
+        for job in jobs:
+            beats += job.beats
+            ends.append(beats)
+        state = {"posted": 0, "limit": None, "checked": set(), "released": set()}
+
+        def held(job):
+            return state["limit"] is not None and state["limit"] < ends[job.ring]
+
+        def live(cell):
+            return [j for j in jobs[:state["posted"]] if getattr(j, "counted", False)
+                    and j.desc.harq_cell == cell and j.index not in state["released"]]
+
+        def known(cell):
+            waiting = live(cell)
+            held_jobs = [j for j in waiting if held(j)]
+            if held_jobs:
+                return len(held_jobs)
+            return 0 if not waiting else None
+
+        def exact(cell):
+            return all(held(j) for j in live(cell))
+
+        def open_checks():
+            return [j.index for j in jobs[:state["posted"]] if j.index not in state["checked"]]
+
+        def release(job):
+            if job.index not in state["released"]:
+                state["released"].add(job.index)
+                self._release(job)
+
+        self.part_lines.append("# run")
+        for number, op in enumerate(self.case["ops"]):
+            (kind, arg), = op.items()
+            where = f"op {number} ({kind})"
+            if kind in ("write", "window"):
+                pending = open_checks()
+                if pending:
+                    raise ValueError(f"{where}: jobs {pending} may not have been checked yet")
+                if kind == "window":
+                    self._window_writes("run", arg, known)
+                else:
+                    addr = int(arg["addr"]) if "addr" in arg else part.window_addr(int(arg["cell"]), arg["reg"])
+                    self._part_write("run", addr, int(arg["value"]), int(arg.get("strb", 0xF)), known)
+            elif kind == "read":
+                addr = int(arg["addr"]) if "addr" in arg else part.window_addr(int(arg["cell"]), arg["reg"])
+                cell = (addr - part.CTRL_BASE) // 4
+                self._part_read("run", addr, cell >= self.part.cells or exact(cell))
+            elif kind == "post":
+                count = int(arg)
+                if not state["posted"] < count <= len(jobs):
+                    raise ValueError(f"{where}: post {count} after {state['posted']} of {len(jobs)} jobs")
+                for job in jobs[state["posted"]:count]:
+                    if job.spec.get("inject"):
+                        earlier = [j.index for j in jobs[:job.ring] if j.index not in state["released"]]
+                        if earlier or count != job.ring + 1:
+                            raise ValueError(f"{where}: job {job.index} takes an error response, so it "
+                                             "is posted alone after every earlier job has completed")
+                    self._complete(model, job, release=False)
+                    self.harq_snapshots.append(model.harq.copy())
+                state["posted"] = count
+                self.part_lines.append(f"run post {count}")
+            elif kind == "send":
+                if arg == "all":
+                    state["limit"] = None
+                    self.part_lines.append("run send_all")
+                else:
+                    state["limit"] = ends[int(arg) - 1] if int(arg) else 0
+                    self.part_lines.append(f"run send {state['limit']}")
+            elif kind == "wait_count":
+                cell = int(arg)
+                waiting = live(cell)
+                head = next((j.ring for j in jobs[:state["posted"]] if held(j)), None)
+                late = [j.index for j in jobs[:state["posted"]] if j.desc.harq_cell == cell
+                        and j.index not in state["checked"] and head is not None and j.ring > head]
+                if late:
+                    raise ValueError(f"{where}: jobs {late} of cell {cell} wait behind a held packet, "
+                                     "their checks may not have been made")
+                if not exact(cell):
+                    if any(held(j) for j in waiting):
+                        raise ValueError(f"{where}: the count of cell {cell} depends on timing")
+                    for job in waiting:
+                        release(job)
+                    waiting = []
+                last = max((j.ring for j in jobs[:state["posted"]] if j.desc.harq_cell == cell
+                            and getattr(j, "counted", False)), default=-1)
+                for job in jobs[:last + 1]:
+                    state["checked"].add(job.index)
+                if not waiting:
+                    for job in jobs[:last + 1]:
+                        if job.desc.harq_cell == cell:
+                            release(job)
+                self.part_lines.append(f"run wait_count {cell} {len(waiting)}")
+            elif kind == "wait_cmpl":
+                count = int(arg)
+                if count > state["posted"] or any(held(j) for j in jobs[:count]):
+                    raise ValueError(f"{where}: {count} completions need their jobs posted and sent")
+                for job in jobs[:count]:
+                    state["checked"].add(job.index)
+                    release(job)
+                self.part_lines.append(f"run wait_cmpl {count}")
+            elif kind == "enc_srst":
+                self.part_lines.append("run enc_srst")
+            elif kind == "cycles":
+                self.part_lines.append(f"run cycles {int(arg)}")
+            else:
+                raise ValueError(f"{where}: unknown operation")
+        if state["posted"] != len(jobs):
+            raise ValueError(f"ops post {state['posted']} of {len(jobs)} jobs")
+        if state["limit"] is not None:
+            self.part_lines.append("run send_all")
+        for job in jobs:
+            release(job)
 
     # Iteration budget
     @staticmethod
@@ -1046,7 +1307,8 @@ class CaseBuilder:
                     self.job_lines.append(self._soft_line(0xFFFFFFFF, job))
 
     def _descriptor_bytes(self, job):
-        packed = bytearray(job.desc.pack())
+        packed = bytearray(job.desc.copy(harq_addr=job.harq_offset if job.check is not None
+                                         else job.desc.harq_addr).pack())
         for offset, value in self._raw_bytes(job.index, job.spec).items():
             packed[offset] = value
         return np.frombuffer(bytes(packed), dtype=np.uint8)
@@ -1180,10 +1442,14 @@ class CaseBuilder:
         ]
         if cfg.get("host_write_backpressure"):
             lines.append(f"host_write_backpressure {int(cfg['host_write_backpressure'])}")
+        if cfg.get("harq_write_lat"):
+            lines += [f"harq_write_lat_min {cfg['harq_write_lat'][0]}",
+                      f"harq_write_lat_max {cfg['harq_write_lat'][1]}"]
         if cfg.get("inject"):
             lines.append(f"inject {cfg['inject']}")
         for kind, index, owner, n in self.injects:
-            if kind == "desc_rresp_err":
+            if kind == "desc_rresp_err" or self.case.get("ops"):
+                # With ops every earlier job has ended, so the memory model's count is exact
                 lines.append(f"inject {kind} {index}")
             else:
                 # Counted from the job's submission, so that a difference in an earlier job's
@@ -1320,12 +1586,27 @@ class CaseBuilder:
             (regs.IRQ_STATUS, irq_value & irq_mask, irq_mask),
             (regs.PERF_SOFT_BLOCKS, 0 if soft_cut else soft_blocks, 0 if soft_cut else 0xFFFFFFFF),
         ]
+        if self.part_used:
+            if not irq_mode:
+                expect.append((regs.IRQ_STATUS, int(any(o.access_err for o in done)) << part.IRQ_HARQ_ACC,
+                               1 << part.IRQ_HARQ_ACC))
+            expect += self._part_regs()
         if self.enc:
             expect = self._merge_encode_regs(expect)
             self.enc.write_files(out)
         (out / "expect_regs.txt").write_text(
             "".join(f"{addr:03x} {value:08x} {mask:08x}\n" for addr, value, mask in expect))
         (out / "model_log.txt").write_text("\n".join(self.log) + "\n")
+        (out / "part.txt").write_text("\n".join(self.part_lines + self._check_lines()) + "\n")
+
+    def _check_lines(self):
+        """Window check of every completion, in completion order, for the cover points."""
+        lines = []
+        for k, index in enumerate(self.outcomes):
+            job = self._by_index[index]
+            cause = part.CHECK_CAUSES.index(job.check) if job.check is not None else len(part.CHECK_CAUSES)
+            lines.append(f"check {k:#x} {job.desc.harq_cell:#x} {cause}")
+        return lines
 
     def _merge_encode_regs(self, expect):
         """Encode bits of STATUS and IRQ_STATUS with the decode ones, then the encode registers."""

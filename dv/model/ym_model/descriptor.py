@@ -39,6 +39,7 @@ class Descriptor:
     slot_blocks_after: int = 0
     soft_en: int = 0
     soft_mode: int = 0
+    harq_cell: int = 0
     soft_addr: int = 0
 
     @property
@@ -69,6 +70,7 @@ class Descriptor:
         raw[49] = self.min_iter & 0x3F
         raw[50:52] = (self.slot_blocks_after & 0xFFF).to_bytes(2, "little")
         raw[52] = (self.soft_en & 1) | ((self.soft_mode & 1) << 1)
+        raw[53] = self.harq_cell & 0xF
         raw[56:64] = (self.soft_addr & (2**64 - 1)).to_bytes(8, "little")
         return bytes(raw)
 
@@ -100,6 +102,7 @@ class Descriptor:
         desc.slot_blocks_after = int.from_bytes(raw[50:52], "little") & 0xFFF
         desc.soft_en = raw[52] & 1
         desc.soft_mode = (raw[52] >> 1) & 1
+        desc.harq_cell = raw[53] & 0xF
         desc.soft_addr = int.from_bytes(raw[56:64], "little")
         return desc
 

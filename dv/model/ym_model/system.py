@@ -18,6 +18,7 @@ CMPL_BYTES = 256
  FLAG_SOFT_ERR) = range(8)
 END_TIME_BYTE = 16
 STOP_BYTE = 224
+HARQ_ACC_BYTE = 6
 
 
 @dataclass
@@ -52,6 +53,7 @@ class JobOutcome:
     cmpl_write_err: bool = False
     soft_bytes: bytes = b""
     soft_bursts: list = field(default_factory=list)
+    access_err: bool = False
 
     @property
     def desc_err(self):
@@ -128,19 +130,27 @@ class Subsystem:
         self.host_bus = BusCounter("host")
         self.soft_bus = BusCounter("soft")
 
-    def run(self, desc, packet_llrs, cmpl_addr=None):
+    def run(self, desc, packet_llrs, cmpl_addr=None, access_err=False):
         """Process one job; packet_llrs are every LLR of its packet's beats.
 
         With cmpl_addr the host write bursts (output, then the completion) and the
         soft-output bursts are numbered, so an error response of the memory model can be
         placed on one. Soft bursts are counted apart because the arbiter interleaves them
-        with the output bursts in an order that the specification leaves free.
+        with the output bursts in an order that the specification leaves free. A job that
+        failed its HARQ window check (access_err) is dropped like an illegal descriptor.
         """
         p = derive(desc, self.z_max, self.compand_build)
         job = JobOutcome(desc=desc, params=p)
         if not p.legal:
             job.flags = 1 << FLAG_DESC_ERR
             job.completion = completion_entry(desc, job.flags, [])
+            self._completion_write(job, cmpl_addr)
+            return job
+        if access_err:
+            job.access_err = True
+            raw = bytearray(completion_entry(desc, 0, []))
+            raw[HARQ_ACC_BYTE] |= 1
+            job.completion = bytes(raw)
             self._completion_write(job, cmpl_addr)
             return job
 
