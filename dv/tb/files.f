@@ -13,6 +13,8 @@ dv/tb/ym_tb_cover_cores.sv
 dv/tb/ym_tb_cover_budget.sv
 dv/tb/ym_tb_cover_soft.sv
 dv/tb/ym_tb_cover_enc.sv
+dv/tb/ym_tb_cover_part.sv
+dv/tb/ym_tb_part.sv
 dv/tb/ym_tb_enc_check.sv
 dv/tb/ym_tb_enc.sv
 dv/tb/ym_tb.sv

@@ -171,6 +171,11 @@ module ym_tb
   // Encode jobs and their port checks
   ym_tb_enc #(.Z_MAX(Z_MAX)) u_enc (.*);
 
+  // HARQ windows, their register operations and cover points
+  ym_tb_part u_part (.*);
+
+  ym_tb_cover_part u_cover_part (.*);
+
   // Register driver
   ym_tb_axil_drv u_regs (
     .i_clk(i_clk),
@@ -802,6 +807,7 @@ module ym_tb
                    "descriptors.hex holds %0d descriptors for %0d jobs", descriptors.size(), num_jobs));
     end
     u_enc.load_files();
+    u_part.load(case_dir);
     if (soft_reset_requested()) begin
       host_after_reset = read_file("host_after_reset.hex", FILE_MEM, 1);
       expect_harq_after_reset = read_file("expect_harq_after_reset.hex", FILE_EXPECT, 0);
@@ -825,6 +831,10 @@ module ym_tb
     u_host_mem.lat_max = int'(cfg.get("host_lat_max", cfg.get("host_lat_min", 1)));
     u_harq_mem.lat_min = int'(cfg.get("harq_lat_min", 1));
     u_harq_mem.lat_max = int'(cfg.get("harq_lat_max", cfg.get("harq_lat_min", 1)));
+    if (cfg.has("harq_write_lat_min")) begin
+      u_harq_mem.write_lat_min = int'(cfg.get("harq_write_lat_min", 1));
+      u_harq_mem.write_lat_max = int'(cfg.get("harq_write_lat_max", cfg.get("harq_write_lat_min", 1)));
+    end
     u_host_mem.backpressure = backpressure;
     u_harq_mem.backpressure = backpressure;
     u_host_mem.write_backpressure = int'(cfg.get("host_write_backpressure", 0));
@@ -1518,6 +1528,7 @@ module ym_tb
     expect_reg(REG_CMPL_CONS, 0, '1, "CMPL_CONS after soft reset");
     expect_reg(REG_CONTROL, 32'h1, 32'h3, "CONTROL after soft reset");
     check_config_registers("after soft reset");
+    u_part.after_soft_reset();
     if (u_enc.active) begin
       expect_reg(REG_ENC_CONTROL, 32'(1) << ENC_CONTROL_ENABLE, 32'(1) << ENC_CONTROL_ENABLE,
                  "ENC_CONTROL after the decode soft reset");
@@ -2054,6 +2065,7 @@ module ym_tb
     void'(compare_image(expect_harq, 1, "HARQ memory"));
     if (expect_harq_bursts != null) compare_harq_bursts(expect_harq_bursts);
     check_completions();
+    u_part.final_checks();
     u_soft_check.final_check(cmpl_entry.size());
     u_enc.final_checks();
     for (int i = 0; i < expect_regs.size(); i++) begin
@@ -2078,8 +2090,10 @@ module ym_tb
     reset_and_start();
     program_registers();
     u_enc.program_registers();
+    u_part.setup();
     fork
       if (soft_reset_requested()) soft_reset_case();
+      else if (u_part.ops_mode) u_part.run_ops();
       else run_jobs(1);
       u_enc.run();
     join

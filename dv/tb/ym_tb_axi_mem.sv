@@ -52,6 +52,8 @@ module ym_tb_axi_mem
   // Settings, written by the testbench before traffic starts
   int unsigned lat_min = 1;
   int unsigned lat_max = 1;
+  int write_lat_min = -1;
+  int write_lat_max = -1;
   int unsigned backpressure = 0;
   int unsigned write_backpressure = 0;
   int unsigned max_outstanding = 32;
@@ -159,6 +161,13 @@ module ym_tb_axi_mem
   function automatic int unsigned latency();
     if (lat_max <= lat_min) return lat_min;
     return lat_min + next_rand() % (lat_max - lat_min + 1);
+  endfunction
+
+  // Write responses take their own latency when one is set
+  function automatic int unsigned write_latency();
+    if (write_lat_min < 0) return latency();
+    if (write_lat_max <= write_lat_min) return write_lat_min;
+    return write_lat_min + next_rand() % (write_lat_max - write_lat_min + 1);
   endfunction
 
   function automatic bit listed(int unsigned list[$], int unsigned index);
@@ -325,7 +334,7 @@ module ym_tb_axi_mem
           error_responses++;
           $display("[tb] %s: SLVERR on write burst %0d at %h, ID %0d", NAME, write_bursts, aw.addr, aw.id);
         end
-        b_queue.push_back('{id: aw.id, resp: resp, due: cycle + latency(), beats: aw.len + 1});
+        b_queue.push_back('{id: aw.id, resp: resp, due: cycle + write_latency(), beats: aw.len + 1});
       end
 
       // Write responses, the data becomes visible when its response is issued. Responses of one ID

@@ -78,7 +78,8 @@ module ym_tb_axil_drv
 
   // Write with AW, W and BREADY each after its own random delay
   task automatic write32(input logic [AXIL_ADDR_W-1:0] addr, input logic [AXIL_DATA_W-1:0] data,
-                         output logic [1:0] resp, input bit immediate = 0);
+                         output logic [1:0] resp, input bit immediate = 0,
+                         input logic [AXIL_DATA_W/8-1:0] strb = '1);
     int unsigned aw_delay;
     int unsigned w_delay;
     int unsigned b_delay;
@@ -102,7 +103,7 @@ module ym_tb_axil_drv
         repeat (w_delay) @(posedge i_clk);
         o_wvalid <= 1'b1;
         o_wdata <= data;
-        o_wstrb <= '1;
+        o_wstrb <= strb;
         do @(posedge i_clk); while (i_wready !== 1'b1);
         last_w_cycle = cycle;
         o_wvalid <= 1'b0;

@@ -1057,6 +1057,11 @@ class CaseBuilder:
                 if late:
                     raise ValueError(f"{where}: jobs {late} of cell {cell} wait behind a held packet, "
                                      "their checks may not have been made")
+                unseen = [j.index for j in jobs[:state["posted"]] if j.desc.harq_cell == cell
+                          and part.passed(j.check) and j.index not in state["checked"] and not held(j)]
+                if unseen:
+                    raise ValueError(f"{where}: jobs {unseen} of cell {cell} may not have been checked, "
+                                     "so a count of 0 proves nothing")
                 if not exact(cell):
                     if any(held(j) for j in waiting):
                         raise ValueError(f"{where}: the count of cell {cell} depends on timing")
@@ -1064,7 +1069,7 @@ class CaseBuilder:
                         release(job)
                     waiting = []
                 last = max((j.ring for j in jobs[:state["posted"]] if j.desc.harq_cell == cell
-                            and getattr(j, "counted", False)), default=-1)
+                            and part.passed(j.check)), default=-1)
                 for job in jobs[:last + 1]:
                     state["checked"].add(job.index)
                 if not waiting:

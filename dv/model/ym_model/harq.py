@@ -213,7 +213,10 @@ class HarqTransfer:
             self.mem.write(self.base, updating.pack())
 
     def stored_map(self, r):
-        return 0 if self.flush else read_map(self.mem, self.base, r)
+        """Stored map of block r, masked to the graph's columns."""
+        if self.flush:
+            return 0
+        return read_map(self.mem, self.base, r) & ((1 << tables.N_COLS[self.p.bg]) - 1)
 
     def _write_run(self, addr, raw, what):
         """Write a run burst by burst; a burst with an error response leaves memory unchanged."""
