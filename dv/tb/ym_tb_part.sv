@@ -102,8 +102,8 @@ module ym_tb_part
       end
     end
     $fclose(fd);
-    $display("[tb] part.txt: %0d checked buffers, %0d register operations%s", buffer_cell.size(),
-             ops.size(), ops_mode ? ", run by the case" : "");
+    $display("[tb] part.txt: %0d checked buffers, %0d register operations%s", buffer_cell.size(), ops.size(),
+             ops_mode ? ", run by the case" : "");
   endfunction
 
   // Windows as the register slave answered the writes, with the value of a write still open
@@ -202,7 +202,7 @@ module ym_tb_part
 
   // A burst lies in a window when it starts at or above the base page and ends by the limit page
   function automatic bit in_window(logic [64:0] first, logic [64:0] last_end, logic [PAGE_W-1:0] base,
-                                logic [PAGE_W-1:0] limit);
+                                   logic [PAGE_W-1:0] limit);
     return first >= {1'b0, base, 12'h000} && last_end <= {1'b0, limit, 12'h000} + 65'h1000;
   endfunction
 
@@ -220,14 +220,17 @@ module ym_tb_part
       if (first < buffer_first[i] || last_end > buffer_end[i]) continue;
       in_buffer = 1;
       cell_id = int'(buffer_cell[i]);
-      if (cell_id < int'(CELLS) && (in_window(first, last_end, win_base[cell_id], win_limit[cell_id]) ||
-                                 (open_valid[cell_id] && in_window(first, last_end, open_base[cell_id], open_limit[cell_id]))))
+      if (cell_id < int'(CELLS) && (in_window(
+              first, last_end, win_base[cell_id], win_limit[cell_id]
+          ) || (open_valid[cell_id] && in_window(
+              first, last_end, open_base[cell_id], open_limit[cell_id]
+          ))))
         return;
     end
     outside++;
     if (!in_buffer)
-      note_error($sformatf("HARQ %s at %h of %0d beats lies in no buffer that passed its check", kind, addr,
-                           len + 1));
+      note_error($sformatf(
+                 "HARQ %s at %h of %0d beats lies in no buffer that passed its check", kind, addr, len + 1));
     else
       note_error($sformatf(
                  "HARQ %s at %h of %0d beats lies outside the window of its cell %0d (pages %h to %h)",
@@ -242,7 +245,8 @@ module ym_tb_part
 
   always @(posedge i_clk) begin
     if (i_rst_n && loaded) begin
-      if (o_m_axi_harq_arvalid && i_m_axi_harq_arready) check_access("read", o_m_axi_harq_araddr, o_m_axi_harq_arlen);
+      if (o_m_axi_harq_arvalid && i_m_axi_harq_arready)
+        check_access("read", o_m_axi_harq_araddr, o_m_axi_harq_arlen);
       if (o_m_axi_harq_awvalid && i_m_axi_harq_awready)
         check_access("write", o_m_axi_harq_awaddr, o_m_axi_harq_awlen);
     end
@@ -285,8 +289,10 @@ module ym_tb_part
     int cell_id;
     ym_tb.u_regs.read_ok(AXIL_ADDR_W'(op.arg[0]), data);
     if (((data ^ 32'(op.arg[1])) & 32'(op.arg[2])) != 0)
-      note_error($sformatf(
-                 "%s: register %h reads %h, expected %h (mask %h)", op.phase, op.arg[0], data, op.arg[1], op.arg[2]));
+      note_error(
+          $sformatf(
+          "%s: register %h reads %h, expected %h (mask %h)", op.phase, op.arg[0], data, op.arg[1], op.arg[2]
+          ));
     cell_id = int'((op.arg[0] - 64'(CTRL_FIRST)) >> 2);
     if (op.arg[0] >= 64'(CTRL_FIRST) && cell_id < int'(CELLS)) last_count[cell_id] = data[15:8];
   endtask
@@ -354,7 +360,8 @@ module ym_tb_part
       endcase
       if (error_count > 20) ym_tb.finish_case();
     end
-    if (done != 0) $display("[tb] cycle %0d: %0d %s operations on the HARQ windows done", ym_tb.cycle, done, phase);
+    if (done != 0)
+      $display("[tb] cycle %0d: %0d %s operations on the HARQ windows done", ym_tb.cycle, done, phase);
   endtask
 
   // Window setup before the first doorbell
@@ -391,8 +398,12 @@ module ym_tb_part
     if (ym_tb.irq_mode && enable[IRQ_HARQ_ACC] && expected && !harq_acc_irq_seen)
       note_error("no IRQ_STATUS read showed HARQ_ACC, although a completion has harq_acc_err");
     if (loaded)
-      $display("[tb] HARQ windows: %0d bursts checked, %0d outside, %0d checked buffers", accesses, outside,
-               buffer_cell.size());
+      $display(
+          "[tb] HARQ windows: %0d bursts checked, %0d outside, %0d checked buffers",
+          accesses,
+          outside,
+          buffer_cell.size()
+      );
   endtask
 
 endmodule

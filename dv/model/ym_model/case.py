@@ -264,7 +264,7 @@ class CaseBuilder:
         self.part = part.Partition()
         self.part_lines = []
         self.part_used = bool(self.config.get("windows") or case.get("ops")
-                              or any(s.get("harq_cell") for s in self.specs))
+                              or any("harq_cell" in s or "harq_offset" in s for s in self.specs))
 
     # Addresses
     def _layout(self, descs):
