@@ -877,11 +877,15 @@ class CaseBuilder:
         base, limit = int(entry["base"]), int(entry["limit"])
         if cell < self.part.cells and self.part.windows[cell].enable:
             self._part_write(phase, part.window_addr(cell, "ctrl"), 0, 0xF, known)
-        for field, value in (("base_lo", base & 0xFFFFFFFF), ("base_hi", base >> 32),
-                             ("limit_lo", limit & 0xFFFFFFFF), ("limit_hi", limit >> 32)):
-            self._part_write(phase, part.window_addr(cell, field), value, 0xF, known)
+        writes = [(part.window_addr(cell, field), value) for field, value in (
+            ("base_lo", base & 0xFFFFFFFF), ("base_hi", base >> 32),
+            ("limit_lo", limit & 0xFFFFFFFF), ("limit_hi", limit >> 32))]
         if int(entry.get("enable", 1)):
-            self._part_write(phase, part.window_addr(cell, "ctrl"), 1, 0xF, known)
+            writes.append((part.window_addr(cell, "ctrl"), 1))
+        for addr, value in writes:
+            if self._part_write(phase, addr, value, 0xF, known) != "none":
+                raise ValueError(f"window {cell}: the write of {part.register_name(addr)} is refused, "
+                                 "use a write operation to test a refusal")
 
     def _part_write(self, phase, addr, data, strb, known=None):
         cause = self.part.write(addr, data, strb, known)
