@@ -617,37 +617,37 @@ cases run in both builds.
        and every buffer at the same offset 0x1000, on a random HARQ image.
        Every cell combines a retransmission with its own buffer, and some
        cells a third transmission.
-     - not run
+     - passes
    * - ``top-part_window_end``
      - A buffer that ends exactly at the end of its two-page window passes
        and is retransmitted, one 64 bytes further gets harq_acc_err.
-     - not run
+     - passes
    * - ``top-part_disabled_cell``
      - A window that is set but not enabled fails every check of its cell,
        while the jobs of two enabled cells run.
-     - not run
+     - passes
    * - ``top-part_cell_above``
      - ``harq_cell`` 8, 11 and 15, above the eight built cells, fail their
        checks, and IRQ_STATUS.HARQ_ACC raises the interrupt.
-     - not run
+     - passes
    * - ``top-part_address_top``
      - An offset in window 0 whose buffer would pass 2^64 fails, a window
        whose limit page is 2^52 - 1 holds a buffer up to byte 2^64 - 1 and
        combines in it, and a larger offset in that window fails.
-     - not run
+     - passes
    * - ``top-part_dr38_cell0_high``
      - Review case DR-38: cell-0 jobs at ``harq_addr`` 2^44, 2^63 and
        2^64 - 64 KB after reset pass and combine.
-     - not run
+     - passes
    * - ``top-part_dr34_other_cell``
      - Review case DR-34: a descriptor that names cell 5 at the offset of a
        cell-3 buffer reaches cell 5's buffer and combines with it.
-     - not run
+     - passes
    * - ``top-part_disable_mid_traffic``
      - A cell disabled while its checked job waits for its packet: that job
        combines and completes, the job posted after the disable fails, and
        a job of another cell runs.
-     - not run
+     - passes
    * - ``top-part_write_refused``
      - Base and limit writes while the cell is enabled and while its count
        is 1, with full and partial strobes, get SLVERR and leave the
@@ -655,35 +655,35 @@ cases run in both builds.
        strobes merged, an enable with the limit below the base is refused,
        writes of cells above the built ones are ignored, and the moved window
        is used.
-     - not run
+     - passes
    * - ``top-part_dr35_enable_overlap``
      - Review case DR-35: an enable over an enabled window, and over a
        disabled window whose job still holds its count, gets SLVERR. Once
        the count is 0 the enable is taken and the window is used.
-     - not run
+     - passes
    * - ``top-part_dr36_write_err``
      - Review case DR-36: an error response on write 2 of a two-block
        retransmission, with write responses after 1 to 3 cycles and reads
        after 150 to 220. Software waits for ``COUNT`` 0, moves the window
        and enables another window over the old range, and both are used.
        A read of the first job after the move would lie outside its window.
-     - not run
+     - passes
    * - ``top-part_dr37_stray_map``
      - Review case DR-37: a VALID header with stored-map bits above BG2's
        50 columns in a buffer that ends at its window's end. The map is
        masked, so no read leaves the window and the written map has no
        stray bit.
-     - not run
+     - passes
    * - ``top-part_srst_windows``
      - A decode soft reset in mid-packet with three windows set: every
        window and enable is kept and every count reads 0 afterwards. A
        window write of an unused cell is offered back to back from the
        request and is taken in the first cycle after the reset.
-     - not run
+     - passes
    * - ``top-part_enc_srst_counts``
      - An encode soft reset while a decode job holds its cell's count at 1
        leaves the count and the window as they were.
-     - not run
+     - passes
    * - ``top-part_throughput_cells``
      - The throughput case with its jobs spread over four cells, each in a
        window with a nonzero base. At most 352 cycles per block with two
