@@ -367,6 +367,7 @@ module ym_tb_part
   // Window setup before the first doorbell
   task automatic setup();
     foreach (last_count[n]) last_count[n] = 0;
+    ym_tb.expect_reg(REG_BUILD, 32'(CELLS) << 24, 32'hFF00_0000, "BUILD HARQ_CELLS");
     run_phase("setup");
   endtask
 
