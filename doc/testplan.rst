@@ -688,7 +688,7 @@ cases run in both builds.
      - The throughput case with its jobs spread over four cells, each in a
        window with a nonzero base. At most 352 cycles per block with two
        cores and 704 with one, the same figures as ``top-throughput``.
-     - not run
+     - passes
 
 Several planned checks have no case of their own and are covered as
 follows, each with the status of the tests named.
