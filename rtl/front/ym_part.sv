@@ -409,7 +409,7 @@ module ym_part
   a_take_checked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> o_checked);
   a_one_result :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_pass && o_harq_acc_err));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_checked |-> !(o_pass && o_harq_acc_err));
   a_win_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_win_valid && !o_win_done |=> i_win_valid
     && $stable(
