@@ -23,9 +23,10 @@ flatten
 # Abstract the derivation arithmetic: quotients and products become free values
 cutpoint t:$mul
 cutpoint w:u_dut.u_derive.div_quotient w:u_dut.u_derive.div_remainder
-# Abstract the partition unit's arithmetic: its sums, window compares and merged pages
-cutpoint w:u_dut.u_part.slack_lo w:u_dut.u_part.slack_hi w:u_dut.u_part.addr_lo w:u_dut.u_part.addr_hi
-cutpoint w:u_dut.u_part.scan_hit w:u_dut.u_part.merged_page
+# Abstract the partition unit's arithmetic for the cover search: its sums, window compares
+# and merged pages
+cover: cutpoint w:u_dut.u_part.slack_lo w:u_dut.u_part.slack_hi w:u_dut.u_part.addr_lo w:u_dut.u_part.addr_hi
+cover: cutpoint w:u_dut.u_part.scan_hit w:u_dut.u_part.merged_page
 opt_clean
 
 [files]
