@@ -170,7 +170,7 @@ module ym_regs
     endcase
   endfunction
 
-  // Window register at an address, with its cell; cells past HARQ_CELLS have none
+  // Decode the window register of an address, none for cells from HARQ_CELLS up
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic win_addr(input logic [AXIL_ADDR_W-1:0] addr);
     if (addr[AXIL_ADDR_W-1:8] == REG_HARQ_WIN[AXIL_ADDR_W-1:8]) return 32'(addr[7:4]) < HARQ_CELLS;
