@@ -429,20 +429,24 @@ module ym_part
   for (genvar c = 0; c < HARQ_CELLS; c++) begin : g_cell_checks
     logic pass_here;
     logic release_here;
-    logic [HARQ_PAGE_W-1:0] base_here;
-    logic [HARQ_PAGE_W-1:0] limit_here;
+    logic [HARQ_PAGE_W-1:0] base_before;
+    logic [HARQ_PAGE_W-1:0] limit_before;
+    logic counted_before;
 
-    assign base_here = base_r[c];
-    assign limit_here = limit_r[c];
+    // Keep the window of the previous cycle in flops of its own, which every simulator samples
+    // alike
+    always_ff @(posedge i_clk) begin
+      base_before <= base_r[c];
+      limit_before <= limit_r[c];
+      counted_before <= i_rst_n && count_r[c] != '0;
+    end
+
     assign pass_here = pass_now && chk_cell_r == HARQ_CELL_W'(c);
     assign release_here = i_release && i_release_cell == HARQ_CELL_W'(c);
 
     a_window_kept :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r[c] != '0 |=> $stable(
-        base_here
-    ) && $stable(
-        limit_here
-    ));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      counted_before |-> base_r[c] == base_before && limit_r[c] == limit_before);
     a_enabled_ordered :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) enable_r[c] |-> limit_r[c] >= base_r[c]);
     a_count_above_zero :
