@@ -156,8 +156,8 @@ module ym_part
                                       : words_per_col(i_tb.zc);
   assign block_words = BLOCK_WORDS_W'(i_tb.num_cb) * BLOCK_WORDS_W'(col_words);
   assign buffer_units = i_tb.job.bg2 ? (PRODUCT_W'(block_words) << 5) + (PRODUCT_W'(block_words) << 4)
-                                  + (PRODUCT_W'(block_words) << 1)
-                              : (PRODUCT_W'(block_words) << 6) + (PRODUCT_W'(block_words) << 1);
+                                         + (PRODUCT_W'(block_words) << 1)
+                                     : (PRODUCT_W'(block_words) << 6) + (PRODUCT_W'(block_words) << 1);
   assign offset_page = i_tb.job.harq_addr[AXI_ADDR_W-1:HARQ_PAGE_LSB];
 
   // Latch the window and the pages past the offset's page that the buffer reaches
