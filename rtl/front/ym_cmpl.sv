@@ -184,11 +184,11 @@ module ym_cmpl
   // Queue the transport blocks in flight
   assign info_in.tag = i_info_tag;
   assign info_in.cookie = i_info_cookie;
-  assign info_in.num_cb = info_in.not_run ? '0 : i_info_num_cb;
+  assign info_in.num_cb = (i_info_desc_err || i_info_harq_acc_err) ? '0 : i_info_num_cb;
   assign info_in.desc_err = i_info_desc_err;
   assign info_in.harq_acc_err = i_info_harq_acc_err;
   assign info_in.not_run = i_info_desc_err || i_info_harq_acc_err;
-  assign info_in.soft_en = i_info_soft && !info_in.not_run;
+  assign info_in.soft_en = i_info_soft && !(i_info_desc_err || i_info_harq_acc_err);
 
   ym_fifo #(
     .WIDTH($bits(info_t)),
