@@ -1,5 +1,6 @@
 rtl/ym_pkg.sv
 rtl/ym_bg_pkg.sv
+rtl/lib/ym_rm_pkg.sv
 rtl/lib/ym_fifo.sv
 rtl/lib/ym_skid.sv
 rtl/lib/ym_ram_1r1w.sv
@@ -11,6 +12,8 @@ rtl/lib/ym_ring_wr.sv
 rtl/front/ym_regs.sv
 rtl/front/ym_srst.sv
 rtl/front/ym_divider.sv
+rtl/lib/ym_rm_geom.sv
+rtl/lib/ym_rm_walk.sv
 rtl/front/ym_derive.sv
 rtl/front/ym_desc_fetch.sv
 rtl/front/ym_cb_gen.sv

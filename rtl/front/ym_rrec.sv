@@ -54,15 +54,12 @@ module ym_rrec
   ym_cb_ctx_t ctx;
 
   // Block geometry: filler range, non-filler length and start index
-  logic [POS_W-1:0] fs_raw_r;
-  logic [POS_W-1:0] fe_raw_r;
-  logic [NCB_W-1:0] fs_r;
-  logic [NCB_W-1:0] fe_r;
-  logic [NCB_W-1:0] nf_r;
-  logic [NCB_W-1:0] len_r;
-  logic [NCB_W-1:0] v0_r;
+  logic [NCB_W-1:0] geom_fs;
+  logic [NCB_W-1:0] geom_nf;
+  logic [NCB_W-1:0] geom_len;
+  logic [NCB_W-1:0] geom_v0;
+  logic geom_fs_is_len;
   logic kernel_final_r;
-  logic fs_is_len_r;
   logic [POS_W-1:0] va_lo_r;
   logic [POS_W-1:0] va_hi_r;
   logic [POS_W-1:0] vb_hi_r;
@@ -179,51 +176,53 @@ module ym_rrec
   end
 
   // Derive the block geometry over the setup cycles
+  ym_rm_geom u_geom (
+    .i_clk(i_clk),
+    .i_bg2(ctx.bg2),
+    .i_zc(ctx.zc),
+    .i_kprime(ctx.kprime),
+    .i_ncb(ctx.ncb),
+    .i_k0(ctx.k0),
+    .o_fs(geom_fs),
+    .o_nf(geom_nf),
+    .o_len(geom_len),
+    .o_v0(geom_v0),
+    .o_fs_is_len(geom_fs_is_len)
+  );
+
+  // Derive the kernel end and the received ranges
   always_ff @(posedge i_clk) begin
-    logic [POS_W-1:0] v0_raw;
     logic [POS_W-1:0] v_end_all;
     logic [POS_W-1:0] range_a [2];
     logic [POS_W-1:0] range_b [2];
     logic [1:0] range_ok;
 
-    fs_raw_r <= POS_W'(ctx.kprime) - POS_W'({ctx.zc, 1'b0});
-    fe_raw_r <= ctx.bg2 ? POS_W'({ctx.zc, 3'b0}) : POS_W'({ctx.zc, 4'b0}) + POS_W'({ctx.zc, 2'b0});
-    fs_r <= (fs_raw_r < POS_W'(ctx.ncb)) ? NCB_W'(fs_raw_r) : ctx.ncb;
-    fe_r <= (fe_raw_r < POS_W'(ctx.ncb)) ? NCB_W'(fe_raw_r) : ctx.ncb;
-    nf_r <= fe_r - fs_r;
-    len_r <= ctx.ncb - (fe_r - fs_r);
-
-    if (ctx.k0 < fs_r) v0_raw = POS_W'(ctx.k0);
-    else if (ctx.k0 < fe_r) v0_raw = POS_W'(fs_r);
-    else v0_raw = POS_W'(ctx.k0 - nf_r);
-    v0_r <= (v0_raw == POS_W'(len_r)) ? '0 : NCB_W'(v0_raw);
-    fs_is_len_r <= (fs_r == len_r);
-    kernel_final_r <= (ctx.k0 == '0) && (ctx.e <= E_W'(len_r));
+    kernel_final_r <= (ctx.k0 == '0) && (ctx.e <= E_W'(geom_len));
 
     // Virtual index of the kernel end; the fillers all lie below it
     kernel_raw_r <= ctx.bg2 ? POS_W'({ctx.zc, 3'b0}) + POS_W'({ctx.zc, 2'b0}) :
                               POS_W'({ctx.zc, 4'b0}) + POS_W'({ctx.zc, 3'b0});
     kernel_pos_r <= (kernel_raw_r < POS_W'(ctx.ncb)) ? NCB_W'(kernel_raw_r) : ctx.ncb;
-    kernel_end_r <= kernel_pos_r - nf_r;
+    kernel_end_r <= kernel_pos_r - geom_nf;
     kernel_count_r <= (ctx.e < E_W'(kernel_end_r)) ? NCB_W'(ctx.e) : kernel_end_r;
 
     // Received virtual ranges: [v0, v0 + E) modulo the non-filler length
-    v_end_all = POS_W'(v0_r) + POS_W'(ctx.e);
-    if (ctx.e >= E_W'(len_r)) begin
+    v_end_all = POS_W'(geom_v0) + POS_W'(ctx.e);
+    if (ctx.e >= E_W'(geom_len)) begin
       va_lo_r <= '0;
-      va_hi_r <= POS_W'(len_r);
+      va_hi_r <= POS_W'(geom_len);
       vb_valid_r <= 1'b0;
       vb_hi_r <= '0;
-    end else if (v_end_all <= POS_W'(len_r)) begin
-      va_lo_r <= POS_W'(v0_r);
+    end else if (v_end_all <= POS_W'(geom_len)) begin
+      va_lo_r <= POS_W'(geom_v0);
       va_hi_r <= v_end_all;
       vb_valid_r <= 1'b0;
       vb_hi_r <= '0;
     end else begin
-      va_lo_r <= POS_W'(v0_r);
-      va_hi_r <= POS_W'(len_r);
+      va_lo_r <= POS_W'(geom_v0);
+      va_hi_r <= POS_W'(geom_len);
       vb_valid_r <= 1'b1;
-      vb_hi_r <= v_end_all - POS_W'(len_r);
+      vb_hi_r <= v_end_all - POS_W'(geom_len);
     end
 
     // Map each virtual range to the positions below and above the fillers
@@ -233,13 +232,13 @@ module ym_rrec
     range_b[1] = vb_hi_r;
     range_ok = {vb_valid_r, va_hi_r > va_lo_r};
     for (int k = 0; k < 2; k++) begin
-      range_valid_r[2*k] <= range_ok[k] && (range_a[k] < POS_W'(fs_r));
+      range_valid_r[2*k] <= range_ok[k] && (range_a[k] < POS_W'(geom_fs));
       range_lo_r[2*k] <= range_a[k];
-      range_hi_r[2*k] <= (range_b[k] < POS_W'(fs_r)) ? range_b[k] : POS_W'(fs_r);
-      range_valid_r[2*k+1] <= range_ok[k] && (range_b[k] > POS_W'(fs_r));
-      range_lo_r[2*k+1] <= ((range_a[k] > POS_W'(fs_r)) ? range_a[k] : POS_W'(fs_r)) +
-                           POS_W'(nf_r);
-      range_hi_r[2*k+1] <= range_b[k] + POS_W'(nf_r);
+      range_hi_r[2*k] <= (range_b[k] < POS_W'(geom_fs)) ? range_b[k] : POS_W'(geom_fs);
+      range_valid_r[2*k+1] <= range_ok[k] && (range_b[k] > POS_W'(geom_fs));
+      range_lo_r[2*k+1] <= ((range_a[k] > POS_W'(geom_fs)) ? range_a[k] : POS_W'(geom_fs)) +
+                           POS_W'(geom_nf);
+      range_hi_r[2*k+1] <= range_b[k] + POS_W'(geom_nf);
     end
   end
 
@@ -287,11 +286,11 @@ module ym_rrec
     .i_start(map_start),
     .i_fill(state_r == ST_FILL),
     .i_empty(ctx.e == '0),
-    .i_fs(fs_r),
-    .i_nf(nf_r),
-    .i_len(len_r),
-    .i_v0(v0_r),
-    .i_fs_is_len(fs_is_len_r),
+    .i_fs(geom_fs),
+    .i_nf(geom_nf),
+    .i_len(geom_len),
+    .i_v0(geom_v0),
+    .i_fs_is_len(geom_fs_is_len),
     .i_kernel_final(kernel_final_r),
     .i_kernel_end(kernel_end_r),
     .i_kernel_count(kernel_count_r),

@@ -2,6 +2,7 @@
 
 module ym_rrec_walk
   import ym_pkg::*;
+  import ym_rm_pkg::*;
 (
   input  logic i_clk,
   input  logic i_rst_n,
@@ -44,24 +45,13 @@ module ym_rrec_walk
   localparam int unsigned SUM_W = NCB_W + 2;
   localparam int unsigned MAX_ROWS = 8;
 
-  // Index into the non-filler sequence with its distances to the filler start
-  // and to the wrap
-  typedef struct packed {
-    logic [NCB_W-1:0] v;
-    logic [NCB_W-1:0] to_fs;
-    logic [NCB_W-1:0] to_len;
-    logic lt_fs;
-  } vpos_t;
-
-  vpos_t wrap_pos_r;
-  vpos_t pos0_r;
+  ym_rm_pos_t pos0_r;
 
   // Row table
   logic [3:0] rows_r;
   logic in_round0_r;
   logic [2:0] ptr_r;
-  vpos_t v_next_r [MAX_ROWS];
-  vpos_t new_pos_r;
+  ym_rm_pos_t new_pos_r;
   logic new_ready_r;
   logic [E_W-1:0] e_next_r [MAX_ROWS];
   logic [NCB_W-1:0] start_v_r;
@@ -80,10 +70,6 @@ module ym_rrec_walk
   // Walker
   logic w_active_r;
   logic [WORD_W-1:0] w_data_r;
-  vpos_t w_pos_r;
-  logic [6:0] w_rem_r;
-  logic [6:0] w_lane_r;
-  logic [2:0] w_row_r;
   logic [E_W-1:0] w_e_next_r;
   logic w_kernel_last_r;
 
@@ -102,7 +88,7 @@ module ym_rrec_walk
   logic is_cont0;
   logic is_new;
   logic [2:0] take_row;
-  vpos_t take_pos;
+  ym_rm_pos_t start_pos;
   logic new_load;
   logic [NCB_W-1:0] step_eff;
   (* keep *) logic [NCB_W-1:0] new_plain;
@@ -112,7 +98,7 @@ module ym_rrec_walk
   (* keep *) logic [SUM_W-1:0] fs_plain;
   (* keep *) logic [SUM_W-1:0] fs_wrapped;
   logic new_wrap;
-  vpos_t new_pos;
+  ym_rm_pos_t new_pos;
   logic e_ge_len;
   logic need_rem;
   logic walker_free;
@@ -122,25 +108,16 @@ module ym_rrec_walk
   logic kernel_last;
 
   // Walker step
-  logic [NCB_W-1:0] run_room;
   logic [6:0] run_len;
+  /* verilator lint_off UNUSEDSIGNAL */ // no run starts at lane 64
+  logic [6:0] w_lane;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [2:0] w_row;
   logic [NCB_W-1:0] run_p;
-  vpos_t cut_pos;
-  vpos_t end_pos;
   logic last_run;
 
-  function automatic vpos_t pos_of(input logic [NCB_W-1:0] v);
-    vpos_t pos;
-    pos.v = v;
-    pos.to_fs = i_fs - v;
-    pos.to_len = i_len - v;
-    pos.lt_fs = (v < i_fs);
-    return pos;
-  endfunction
-
   always_ff @(posedge i_clk) begin
-    wrap_pos_r <= pos_of('0);
-    pos0_r <= pos_of(i_v0);
+    pos0_r <= rm_pos_of(i_v0, i_fs, i_len);
   end
 
   // Look up the circular-buffer index of the head segment. A row continues at
@@ -149,7 +126,7 @@ module ym_rrec_walk
   // index travels with its distances to the filler start and to the wrap, so
   // that the walker cuts runs without an adder in its loop.
   assign e_in = i_seg_e_index;
-  assign e_next0 = (w_active_r && w_row_r == '0) ? w_e_next_r : e_next_r[0];
+  assign e_next0 = (w_active_r && w_row == '0) ? w_e_next_r : e_next_r[0];
   assign is_first = (rows_r == '0);
   assign is_cont0 = !is_first && in_round0_r && (e_in == e_next0);
   assign is_new = !is_first && in_round0_r && !is_cont0;
@@ -193,12 +170,7 @@ module ym_rrec_walk
     else take_row = ptr_r;
   end
 
-  always_comb begin
-    if (is_first) take_pos = pos0_r;
-    else if (is_new) take_pos = new_pos_r;
-    else if (w_active_r && w_row_r == take_row) take_pos = end_pos;
-    else take_pos = v_next_r[take_row];
-  end
+  assign start_pos = is_first ? pos0_r : new_pos_r;
 
   // A new row waits one cycle while its start index is formed
   assign new_load = i_seg_valid && i_fill && !last_taken_r && is_new && !new_ready_r &&
@@ -243,7 +215,7 @@ module ym_rrec_walk
         last_taken_r <= i_seg_last;
         if (is_first || is_new) begin
           rows_r <= rows_r + 1'b1;
-          start_v_r <= take_pos.v;
+          start_v_r <= start_pos.v;
         end
         if (is_new && !step_valid_r) step_valid_r <= 1'b1;
         if (is_cont0) begin
@@ -259,10 +231,7 @@ module ym_rrec_walk
   always_ff @(posedge i_clk) begin
     if (take && is_new && !step_valid_r) step_r <= NCB_W'(e_in);
     if (rem_busy_r && rem_bit_r == '0) step_r <= NCB_W'(rem_next(rem_acc_r, e_in[0], i_len));
-    if (w_active_r && last_run) begin
-      v_next_r[w_row_r] <= end_pos;
-      e_next_r[w_row_r] <= w_e_next_r;
-    end
+    if (w_active_r && last_run) e_next_r[w_row] <= w_e_next_r;
   end
 
   // Restoring remainder, one bit per cycle, only when the row step exceeds the
@@ -314,35 +283,32 @@ module ym_rrec_walk
     end
   end
 
-  // Walker: cut the segment at the filler start and at the wrap
-  assign run_room = w_pos_r.lt_fs ? w_pos_r.to_fs : w_pos_r.to_len;
-  assign last_run = (NCB_W'(w_rem_r) <= run_room);
-  assign run_len = last_run ? w_rem_r : 7'(run_room);
-  assign run_p = w_pos_r.lt_fs ? w_pos_r.v : (w_pos_r.v + i_nf);
-
-  // Index after a cut that is not the last run: the filler start, or 0 at the wrap
-  always_comb begin
-    if (w_pos_r.lt_fs && !i_fs_is_len) begin
-      cut_pos.v = i_fs;
-      cut_pos.to_fs = '0;
-      cut_pos.to_len = i_len - i_fs;
-      cut_pos.lt_fs = 1'b0;
-    end else begin
-      cut_pos = wrap_pos_r;
-    end
-  end
-
-  // Index after the last run of the segment
-  always_comb begin
-    if (w_pos_r.to_len == NCB_W'(w_rem_r)) begin
-      end_pos = wrap_pos_r;
-    end else begin
-      end_pos.v = w_pos_r.v + NCB_W'(w_rem_r);
-      end_pos.to_fs = w_pos_r.to_fs - NCB_W'(w_rem_r);
-      end_pos.to_len = w_pos_r.to_len - NCB_W'(w_rem_r);
-      end_pos.lt_fs = w_pos_r.lt_fs && (w_pos_r.to_fs != NCB_W'(w_rem_r));
-    end
-  end
+  // Walk the segment from the row's start or from where the row stopped, and
+  // cut it at the filler start and at the wrap
+  ym_rm_walk #(
+    .LANES(WORD_POS)
+  ) u_walk (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_clr(i_clr),
+    .i_fs(i_fs),
+    .i_nf(i_nf),
+    .i_len(i_len),
+    .i_fs_is_len(i_fs_is_len),
+    .i_rows_load(1'b0),
+    .i_rows_start('0),
+    .i_load(take),
+    .i_load_row(take_row),
+    .i_load_count(i_seg_count),
+    .i_load_direct(is_first || is_new),
+    .i_load_pos(start_pos),
+    .i_step(w_active_r),
+    .o_run_last(last_run),
+    .o_run_p(run_p),
+    .o_run_len(run_len),
+    .o_run_lane(w_lane),
+    .o_run_row(w_row)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clr) begin
@@ -357,16 +323,8 @@ module ym_rrec_walk
   always_ff @(posedge i_clk) begin
     if (take) begin
       w_data_r <= i_seg_llr;
-      w_pos_r <= take_pos;
-      w_rem_r <= i_seg_count;
-      w_lane_r <= '0;
-      w_row_r <= take_row;
       w_e_next_r <= i_seg_e_index + E_W'(i_seg_count);
       w_kernel_last_r <= kernel_last;
-    end else if (w_active_r) begin
-      w_pos_r <= cut_pos;
-      w_rem_r <= w_rem_r - run_len;
-      w_lane_r <= w_lane_r + run_len;
     end
   end
 
@@ -382,7 +340,7 @@ module ym_rrec_walk
     if (w_active_r) begin
       run_p_r <= run_p;
       run_len_r <= run_len;
-      run_lane_r <= 6'(w_lane_r);
+      run_lane_r <= 6'(w_lane);
       run_data_r <= w_data_r;
       run_kernel_last_r <= w_kernel_last_r && last_run;
     end
@@ -400,8 +358,10 @@ module ym_rrec_walk
 `ifndef SYNTHESIS
   logic [POS_W-1:0] new_sum;
   logic [NCB_W-1:0] new_v;
+  ym_rm_pos_t new_v_pos;
   assign new_sum = POS_W'(start_v_r) + POS_W'(step_eff);
   assign new_v = (new_sum >= POS_W'(i_len)) ? NCB_W'(new_sum - POS_W'(i_len)) : NCB_W'(new_sum);
+  assign new_v_pos = rm_pos_of(new_v, i_fs, i_len);
 
   a_seg_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -409,7 +369,7 @@ module ym_rrec_walk
   a_row_continues :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     take && !is_first && !is_new && !is_cont0 |-> e_in == e_next_r[ptr_r] ||
-    (w_active_r && w_row_r == ptr_r && e_in == w_e_next_r));
+    (w_active_r && w_row == ptr_r && e_in == w_e_next_r));
   a_rows_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take && is_new |-> rows_r < 4'(MAX_ROWS));
   a_rem_bit_range :
@@ -417,13 +377,7 @@ module ym_rrec_walk
   a_new_row_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take && is_new |-> !e_ge_len || step_valid_r);
   a_new_pos :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) new_load |-> new_pos == pos_of(new_v));
-  a_walker_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_active_r |-> w_pos_r.v < i_len && run_len != '0);
-  a_walker_distances :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    w_active_r |-> w_pos_r.to_len == i_len - w_pos_r.v && w_pos_r.lt_fs == (w_pos_r.v < i_fs) &&
-    (!w_pos_r.lt_fs || w_pos_r.to_fs == i_fs - w_pos_r.v));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) new_load |-> new_pos == new_v_pos);
   a_kernel_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     take && i_kernel_final |-> kernel_take <= kernel_left_r);

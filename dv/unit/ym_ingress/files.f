@@ -1,4 +1,5 @@
 rtl/ym_pkg.sv
+rtl/lib/ym_rm_pkg.sv
 rtl/lib/ym_fifo.sv
 rtl/lib/ym_skid.sv
 rtl/lib/ym_ram_1r1w.sv
@@ -10,6 +11,8 @@ rtl/front/ym_ingress_deint.sv
 rtl/front/ym_ingress.sv
 rtl/front/ym_rrec_colmap.sv
 rtl/front/ym_rrec_drain.sv
+rtl/lib/ym_rm_geom.sv
+rtl/lib/ym_rm_walk.sv
 rtl/front/ym_rrec_walk.sv
 rtl/front/ym_rrec_rmw.sv
 rtl/front/ym_rrec.sv
