@@ -14,6 +14,8 @@ rtl/front/ym_srst.sv
 rtl/front/ym_divider.sv
 rtl/lib/ym_rm_geom.sv
 rtl/lib/ym_rm_walk.sv
+rtl/lib/ym_rm_select.sv
+rtl/lib/ym_rm_ilv.sv
 rtl/front/ym_derive.sv
 rtl/front/ym_desc_fetch.sv
 rtl/front/ym_cb_gen.sv
@@ -60,7 +62,6 @@ rtl/front/ym_harq.sv
 rtl/soft/ym_soft_order.sv
 rtl/soft/ym_soft_pack.sv
 rtl/soft/ym_soft_match.sv
-rtl/soft/ym_soft_ilv.sv
 rtl/soft/ym_soft_wr.sv
 rtl/soft/ym_soft.sv
 rtl/out/ym_crc_tb.sv

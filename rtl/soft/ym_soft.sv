@@ -282,7 +282,10 @@ module ym_soft
   logic chunk_blk_last;
   logic chunk_tb_last;
 
-  ym_soft_ilv u_ilv (
+  ym_rm_ilv #(
+    .LANES(WORD_POS),
+    .ELEM_W(LLR_W)
+  ) u_ilv (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
     .i_clr(clr),

@@ -44,269 +44,68 @@ module ym_soft_match
   output logic o_done
 );
 
-  localparam int unsigned POS_W = NCB_W + 1;
-  localparam int unsigned MAX_ROWS = 8;
-  localparam int unsigned SETUP_CYCLES = 4;
   localparam int unsigned SEG_DEPTH = 8;
   localparam int unsigned CREDIT_W = $clog2(SEG_DEPTH + 1);
 
-  // Non-filler index with its distances to the filler start and to the wrap
-  typedef struct packed {
-    logic [NCB_W-1:0] v;
-    logic [NCB_W-1:0] to_fs;
-    logic [NCB_W-1:0] to_len;
-    logic lt_fs;
-  } vpos_t;
+  // Walk the block's positions in de-interleaver row order
+  logic walk_pending_r;
+  logic walk_load;
+  logic walking;
+  logic [CREDIT_W-1:0] credit_r;
+  logic seg_pop;
 
-  typedef enum logic [2:0] {
-    SU_IDLE,
-    SU_GEOM,
-    SU_STEP,
-    SU_DIVIDE,
-    SU_ROWS,
-    SU_READY
-  } setup_e;
+  logic issue;
+  logic [NCB_W-1:0] run_p;
+  logic [6:0] run_len;
+  logic [6:0] run_lane;
+  logic [2:0] run_row;
+  logic seg_end;
+  logic round_end;
+  logic blk_end;
 
-  setup_e setup_r;
-  logic [2:0] geom_cnt_r;
-  logic [3:0] row_cnt_r;
-
-  // Block geometry
-  logic [POS_W-1:0] fs_raw_r;
-  logic [POS_W-1:0] fe_raw_r;
-  logic [NCB_W-1:0] fs_r;
-  logic [NCB_W-1:0] fe_r;
-  logic [NCB_W-1:0] nf_r;
-  logic [NCB_W-1:0] len_r;
-  logic [NCB_W-1:0] v0_r;
-  logic fs_is_len_r;
-  logic [E_W-1:0] eq_r;
-  logic [NCB_W-1:0] step_r;
-  logic [NCB_W-1:0] acc_r;
-  vpos_t wrap_pos_r;
-  vpos_t row_tab_r [MAX_ROWS];
-
-  logic div_start;
-  logic div_busy;
-  logic div_done;
-  logic [E_W-1:0] div_quotient;
-  logic [NCB_W-1:0] div_remainder;
-
-  function automatic logic [E_W-1:0] per_row(input logic [E_W-1:0] e, input logic [3:0] qm);
-    logic [E_W-2:0] third;
-    third = e[E_W-1:1] * 23'h2A_AAAB;
-    case (qm)
-      4'd2: return e >> 1;
-      4'd4: return e >> 2;
-      4'd6: return {1'b0, third};
-      4'd8: return e >> 3;
-      default: return e;
-    endcase
-  endfunction
-
-  function automatic vpos_t pos_of(input logic [NCB_W-1:0] v, input logic [NCB_W-1:0] fs,
-                                   input logic [NCB_W-1:0] len);
-    vpos_t pos;
-    pos.v = v;
-    pos.to_fs = fs - v;
-    pos.to_len = len - v;
-    pos.lt_fs = (v < fs);
-    return pos;
-  endfunction
-
-  // Derive the geometry, the row step modulo the non-filler length and the row starts
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clr) begin
-      setup_r <= SU_IDLE;
-      geom_cnt_r <= '0;
-      row_cnt_r <= '0;
-    end else begin
-      case (setup_r)
-        SU_IDLE: begin
-          geom_cnt_r <= '0;
-          if (i_setup) setup_r <= SU_GEOM;
-        end
-        SU_GEOM: begin
-          geom_cnt_r <= geom_cnt_r + 1'b1;
-          if (geom_cnt_r == 3'(SETUP_CYCLES - 1)) setup_r <= SU_STEP;
-        end
-        SU_STEP: begin
-          row_cnt_r <= '0;
-          setup_r <= (eq_r >= E_W'(len_r)) ? SU_DIVIDE : SU_ROWS;
-        end
-        SU_DIVIDE: if (div_done) setup_r <= SU_ROWS;
-        SU_ROWS: begin
-          row_cnt_r <= row_cnt_r + 1'b1;
-          if (row_cnt_r == i_qm - 1'b1) setup_r <= SU_READY;
-        end
-        SU_READY: if (o_done) setup_r <= SU_IDLE;
-        default: setup_r <= SU_IDLE;
-      endcase
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    logic [POS_W-1:0] v0_raw;
-    fs_raw_r <= POS_W'(i_kprime) - POS_W'({i_zc, 1'b0});
-    fe_raw_r <= i_bg2 ? POS_W'({i_zc, 3'b0}) : POS_W'({i_zc, 4'b0}) + POS_W'({i_zc, 2'b0});
-    fs_r <= (fs_raw_r < POS_W'(i_ncb)) ? NCB_W'(fs_raw_r) : i_ncb;
-    fe_r <= (fe_raw_r < POS_W'(i_ncb)) ? NCB_W'(fe_raw_r) : i_ncb;
-    nf_r <= fe_r - fs_r;
-    len_r <= i_ncb - (fe_r - fs_r);
-    if (i_k0 < fs_r) v0_raw = POS_W'(i_k0);
-    else if (i_k0 < fe_r) v0_raw = POS_W'(fs_r);
-    else v0_raw = POS_W'(i_k0 - nf_r);
-    v0_r <= (v0_raw == POS_W'(len_r)) ? '0 : NCB_W'(v0_raw);
-    fs_is_len_r <= (fs_r == len_r);
-    eq_r <= per_row(i_e, i_qm);
-    wrap_pos_r <= pos_of('0, fs_r, len_r);
-  end
-
-  // The row step E / Qm exceeds the non-filler length only under heavy repetition
-  assign div_start = (setup_r == SU_STEP) && (eq_r >= E_W'(len_r));
-
-  ym_divider #(
-    .DIVIDEND_W(E_W),
-    .DIVISOR_W(NCB_W)
-  ) u_step_div (
+  ym_rm_select #(
+    .LANES(WORD_POS)
+  ) u_select (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
     .i_clr(i_clr),
-    .i_start(div_start),
-    .i_dividend(eq_r),
-    .i_bits(5'(E_W)),
-    .i_divisor(len_r),
-    .o_busy(div_busy),
-    .o_done(div_done),
-    .o_quotient(div_quotient),
-    .o_remainder(div_remainder)
+    .i_start(i_setup),
+    .i_bg2(i_bg2),
+    .i_zc(i_zc),
+    .i_kprime(i_kprime),
+    .i_ncb(i_ncb),
+    .i_k0(i_k0),
+    .i_e(i_e),
+    .i_qm(i_qm),
+    /* verilator lint_off PINCONNECTEMPTY */
+    // The next setup waits for the last read of the block anyway
+    .o_idle(),
+    /* verilator lint_on PINCONNECTEMPTY */
+    .i_go(walk_pending_r),
+    .o_load(walk_load),
+    .o_walking(walking),
+    /* verilator lint_off PINCONNECTEMPTY */
+    // Qm is held at the input for the whole block
+    .o_qm(),
+    /* verilator lint_on PINCONNECTEMPTY */
+    .i_issue_en(credit_r != '0),
+    .o_issue(issue),
+    .o_run_p(run_p),
+    .o_run_len(run_len),
+    .o_run_lane(run_lane),
+    .o_run_row(run_row),
+    .o_seg_end(seg_end),
+    .o_round_end(round_end),
+    .o_blk_end(blk_end)
   );
 
-  always_ff @(posedge i_clk) begin
-    logic [POS_W-1:0] sum;
-    if (setup_r == SU_STEP) begin
-      step_r <= NCB_W'(eq_r);
-      acc_r <= v0_r;
-    end else if (setup_r == SU_DIVIDE && div_done) begin
-      step_r <= div_remainder;
-    end else if (setup_r == SU_ROWS) begin
-      sum = POS_W'(acc_r) + POS_W'(step_r);
-      acc_r <= (sum >= POS_W'(len_r)) ? NCB_W'(sum - POS_W'(len_r)) : NCB_W'(sum);
-    end
-  end
-
-  // Walker state
-  logic walk_active_r;
-  logic walk_pending_r;
-  vpos_t w_pos_r;
-  logic [6:0] w_rem_r;
-  logic [6:0] w_lane_r;
-  logic [2:0] w_row_r;
-  logic [E_W-1:0] round_left_r;
-  logic [CREDIT_W-1:0] credit_r;
-
-  logic issue;
-  logic [NCB_W-1:0] run_room;
-  logic last_run;
-  logic [6:0] run_len;
-  logic [NCB_W-1:0] run_p;
-  logic row_end;
-  logic blk_end;
-  logic [E_W-1:0] next_left;
-  vpos_t cut_pos;
-  vpos_t end_pos;
-  vpos_t next_pos;
-  logic [6:0] first_count;
-  logic [6:0] next_count;
-  logic seg_pop;
-
-  // Offsets of a row in one round, 64 except in the last round
-  function automatic logic [6:0] round_count(input logic [E_W-1:0] left);
-    return (left >= E_W'(WORD_POS)) ? 7'(WORD_POS) : 7'(left);
-  endfunction
-
-  always_ff @(posedge i_clk) begin
-    if (setup_r == SU_ROWS) row_tab_r[row_cnt_r[2:0]] <= pos_of(acc_r, fs_r, len_r);
-    if (issue && last_run) row_tab_r[w_row_r] <= end_pos;
-  end
-
-  // Cut the segment at the filler start and at the wrap
-  assign run_room = w_pos_r.lt_fs ? w_pos_r.to_fs : w_pos_r.to_len;
-  assign last_run = (NCB_W'(w_rem_r) <= run_room);
-  assign run_len = last_run ? w_rem_r : 7'(run_room);
-  assign run_p = w_pos_r.lt_fs ? w_pos_r.v : (w_pos_r.v + nf_r);
-
-  always_comb begin
-    if (w_pos_r.lt_fs && !fs_is_len_r) begin
-      cut_pos.v = fs_r;
-      cut_pos.to_fs = '0;
-      cut_pos.to_len = len_r - fs_r;
-      cut_pos.lt_fs = 1'b0;
-    end else begin
-      cut_pos = wrap_pos_r;
-    end
-  end
-
-  always_comb begin
-    if (w_pos_r.to_len == NCB_W'(w_rem_r)) begin
-      end_pos = wrap_pos_r;
-    end else begin
-      end_pos.v = w_pos_r.v + NCB_W'(w_rem_r);
-      end_pos.to_fs = w_pos_r.to_fs - NCB_W'(w_rem_r);
-      end_pos.to_len = w_pos_r.to_len - NCB_W'(w_rem_r);
-      end_pos.lt_fs = w_pos_r.lt_fs && (w_pos_r.to_fs != NCB_W'(w_rem_r));
-    end
-  end
-
-  // Move to the next row of the round, or to row 0 of the next round
-  assign row_end = (4'(w_row_r) == i_qm - 1'b1);
-  assign next_left = round_left_r - E_W'(WORD_POS);
-  assign blk_end = last_run && row_end && (round_left_r <= E_W'(WORD_POS));
-  assign first_count = round_count(eq_r);
-  assign next_count = row_end ? round_count(next_left) : round_count(round_left_r);
-
-  always_comb begin
-    if (i_qm == 4'd1) next_pos = end_pos;
-    else if (row_end) next_pos = row_tab_r[0];
-    else next_pos = row_tab_r[w_row_r+1'b1];
-  end
-
-  assign issue = walk_active_r && (credit_r != '0);
-
+  // Start the walk once every drained word is in the buffer
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clr) begin
-      walk_active_r <= 1'b0;
       walk_pending_r <= 1'b0;
     end else begin
       if (i_go) walk_pending_r <= 1'b1;
-      if (walk_pending_r && setup_r == SU_READY && !walk_active_r) begin
-        walk_active_r <= 1'b1;
-        walk_pending_r <= 1'b0;
-      end else if (issue && blk_end) begin
-        walk_active_r <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (walk_pending_r && setup_r == SU_READY && !walk_active_r) begin
-      w_pos_r <= row_tab_r[0];
-      w_rem_r <= first_count;
-      w_lane_r <= '0;
-      w_row_r <= '0;
-      round_left_r <= eq_r;
-    end else if (issue) begin
-      if (!last_run) begin
-        w_pos_r <= cut_pos;
-        w_rem_r <= w_rem_r - run_len;
-        w_lane_r <= w_lane_r + run_len;
-      end else begin
-        w_pos_r <= next_pos;
-        w_rem_r <= next_count;
-        w_lane_r <= '0;
-        w_row_r <= row_end ? '0 : w_row_r + 1'b1;
-        if (row_end) round_left_r <= next_left;
-      end
+      if (walk_load) walk_pending_r <= 1'b0;
     end
   end
 
@@ -315,7 +114,7 @@ module ym_soft_match
     if (!i_rst_n || i_clr) begin
       credit_r <= CREDIT_W'(SEG_DEPTH);
     end else begin
-      credit_r <= credit_r - CREDIT_W'(issue && last_run) + CREDIT_W'(seg_pop);
+      credit_r <= credit_r - CREDIT_W'(issue && seg_end) + CREDIT_W'(seg_pop);
     end
   end
 
@@ -351,12 +150,12 @@ module ym_soft_match
       run_word_r <= run_p[NCB_W-1:6];
       run_meta_r.offset <= run_p[5:0];
       run_meta_r.len <= run_len;
-      run_meta_r.lane <= w_lane_r;
+      run_meta_r.lane <= run_lane;
       run_meta_r.bank <= run_p[8:6];
-      run_meta_r.row <= w_row_r;
+      run_meta_r.row <= run_row;
       run_meta_r.qm <= i_qm;
-      run_meta_r.seg_end <= last_run;
-      run_meta_r.round_end <= last_run && row_end;
+      run_meta_r.seg_end <= seg_end;
+      run_meta_r.round_end <= round_end;
       run_meta_r.blk_last <= blk_end;
       run_meta_r.tb_last <= blk_end && i_tb_last;
     end
@@ -501,37 +300,17 @@ module ym_soft_match
   assign seg_pop = o_seg_valid && i_seg_ready;
 
 `ifndef SYNTHESIS
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_div;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign unused_div = ^div_quotient ^ div_busy;
-
   a_run_in_buffer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
-    issue |-> 32'(run_p) + 32'(run_len) <= 32'(i_ncb) && run_len != '0);
-  a_run_in_segment :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
-    issue |-> 32'(w_lane_r) + 32'(run_len) <= WORD_POS);
-  a_walker_distances :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
-    walk_active_r |-> w_pos_r.v < len_r && w_pos_r.to_len == len_r - w_pos_r.v
-                      && w_pos_r.lt_fs == (w_pos_r.v < fs_r)
-                      && (!w_pos_r.lt_fs || w_pos_r.to_fs == fs_r - w_pos_r.v));
+    issue |-> 32'(run_p) + 32'(run_len) <= 32'(i_ncb));
   a_seg_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
     ext_valid_r && ext_meta_r.seg_end |-> seg_fifo_ready);
   a_credit_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
     32'(credit_r) + 32'(seg_count) <= SEG_DEPTH);
-  a_qm_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
-    setup_r == SU_GEOM |-> i_qm inside {4'd1, 4'd2, 4'd4, 4'd6, 4'd8});
   a_setup_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
-    i_setup |-> setup_r == SU_IDLE && !walk_active_r && !walk_pending_r);
-  a_len_nonzero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr)
-    setup_r == SU_STEP |-> len_r != '0 && eq_r != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clr) i_setup |-> !walking && !walk_pending_r);
 `endif
 
 endmodule
