@@ -307,8 +307,8 @@ module ym_enc_side_prove
   assign lat1_last = lat1_valid && lat_last_r[1];
   assign lat0_last = lat0_valid && lat_last_r[0];
   assign run_last = run_valid && u_rm.run_meta_r.blk_last;
-  assign walking = u_rm.walk_active_r;
-  assign holding = 3'(u_rm.u_setup.state_r) != 3'd0;
+  assign walking = u_rm.u_select.walk_active_r;
+  assign holding = 3'(u_rm.u_select.state_r) != 3'd0;
   assign lat1_seq = head_r + SEQ_W'(release_valid);
   assign lat0_seq = lat1_seq + SEQ_W'(lat1_last);
   assign run_seq = lat0_seq + SEQ_W'(lat0_last);

@@ -82,8 +82,6 @@ rtl/enc/ym_enc_core_gen.sv
 rtl/enc/ym_enc_core_dp.sv
 rtl/enc/ym_enc_core_wr.sv
 rtl/enc/ym_enc_core.sv
-rtl/enc/ym_enc_rm_setup.sv
-rtl/enc/ym_enc_ilv.sv
 rtl/enc/ym_enc_rm.sv
 rtl/enc/ym_enc_out.sv
 rtl/enc/ym_enc_cmpl.sv

@@ -40,20 +40,10 @@ module ym_enc_rm
   output logic o_perf_block
 );
 
-  localparam int unsigned MAX_ROWS = 8;
-  localparam int unsigned VPOS_W = 3 * NCB_W + 1;
   localparam int unsigned OFFSET_W = $clog2(LANES);
   localparam int unsigned SEG_DEPTH = 8;
   localparam int unsigned CREDIT_W = $clog2(SEG_DEPTH + 1);
   localparam int unsigned SEG_FIFO_W = LANES + COUNT_W + 3 + 4 + 3;
-
-  // Non-filler index with its distances to the filler start and to the wrap
-  typedef struct packed {
-    logic [NCB_W-1:0] v;
-    logic [NCB_W-1:0] to_fs;
-    logic [NCB_W-1:0] to_len;
-    logic lt_fs;
-  } vpos_t;
 
   logic clr;
   assign clr = i_srst_clear;
@@ -69,7 +59,6 @@ module ym_enc_rm
   logic next_last_r;
   logic next_side_r;
   logic setup_idle;
-  logic setup_ready;
   logic cw_take;
   logic load;
 
@@ -90,15 +79,26 @@ module ym_enc_rm
     end
   end
 
-  // Derive the walk of the next block
-  logic [NCB_W-1:0] setup_fs;
-  logic [NCB_W-1:0] setup_nf;
-  logic [NCB_W-1:0] setup_len;
-  logic setup_fs_is_len;
-  logic [E_W-1:0] setup_row_len;
-  logic [VPOS_W-1:0] setup_row_start [MAX_ROWS];
+  // Walk the blocks' positions in interleaver row order
+  logic walking;
+  logic [3:0] qm;
+  logic tb_last_r;
+  logic side_r;
+  logic [CREDIT_W-1:0] credit_r;
+  logic seg_pop;
 
-  ym_enc_rm_setup u_setup (
+  logic issue;
+  logic [NCB_W-1:0] run_p;
+  logic [COUNT_W-1:0] run_len;
+  logic [COUNT_W-1:0] run_lane;
+  logic [2:0] run_row;
+  logic seg_end;
+  logic round_end;
+  logic blk_end;
+
+  ym_rm_select #(
+    .LANES(LANES)
+  ) u_select (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
     .i_clr(clr),
@@ -111,155 +111,26 @@ module ym_enc_rm
     .i_e(next_e_r),
     .i_qm(next_qm_r),
     .o_idle(setup_idle),
-    .o_ready(setup_ready),
-    .i_take(load),
-    .o_fs(setup_fs),
-    .o_nf(setup_nf),
-    .o_len(setup_len),
-    .o_fs_is_len(setup_fs_is_len),
-    .o_row_len(setup_row_len),
-    .o_row_start(setup_row_start)
+    .i_go(1'b1),
+    .o_load(load),
+    .o_walking(walking),
+    .o_qm(qm),
+    .i_issue_en(credit_r != '0),
+    .o_issue(issue),
+    .o_run_p(run_p),
+    .o_run_len(run_len),
+    .o_run_lane(run_lane),
+    .o_run_row(run_row),
+    .o_seg_end(seg_end),
+    .o_round_end(round_end),
+    .o_blk_end(blk_end)
   );
 
-  // Walker state and the geometry of the block it walks
-  logic walk_active_r;
-  logic [NCB_W-1:0] fs_r;
-  logic [NCB_W-1:0] nf_r;
-  logic [NCB_W-1:0] len_r;
-  logic [NCB_W-1:0] ncb_r;
-  logic fs_is_len_r;
-  logic [3:0] qm_r;
-  logic tb_last_r;
-  logic side_r;
-  vpos_t wrap_pos_r;
-  vpos_t row_tab_r [MAX_ROWS];
-  vpos_t w_pos_r;
-  logic [COUNT_W-1:0] w_rem_r;
-  logic [COUNT_W-1:0] w_lane_r;
-  logic [2:0] w_row_r;
-  logic [E_W-1:0] round_left_r;
-  logic [CREDIT_W-1:0] credit_r;
-
-  logic issue;
-  logic [NCB_W-1:0] run_room;
-  logic last_run;
-  logic [COUNT_W-1:0] run_len;
-  logic [NCB_W-1:0] run_p;
-  logic row_end;
-  logic blk_end;
-  logic [E_W-1:0] next_left;
-  vpos_t cut_pos;
-  vpos_t end_pos;
-  vpos_t next_pos;
-  logic [COUNT_W-1:0] first_count;
-  logic [COUNT_W-1:0] next_count;
-  logic seg_pop;
-
-  // Bits of a row in one round, 128 except in the last round
-  function automatic logic [COUNT_W-1:0] round_count(input logic [E_W-1:0] left);
-    return (left >= E_W'(LANES)) ? COUNT_W'(LANES) : COUNT_W'(left);
-  endfunction
-
-  assign load = setup_ready && !walk_active_r && !clr;
-  assign first_count = round_count(setup_row_len);
-
-  // Load the geometry of the next block
+  // Keep the side and the transport-block end of the block walked
   always_ff @(posedge i_clk) begin
     if (load) begin
-      fs_r <= setup_fs;
-      nf_r <= setup_nf;
-      len_r <= setup_len;
-      ncb_r <= next_ncb_r;
-      fs_is_len_r <= setup_fs_is_len;
-      qm_r <= next_qm_r;
       tb_last_r <= next_last_r;
       side_r <= next_side_r;
-      wrap_pos_r.v <= '0;
-      wrap_pos_r.to_fs <= setup_fs;
-      wrap_pos_r.to_len <= setup_len;
-      wrap_pos_r.lt_fs <= (setup_fs != '0);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (load) begin
-      for (int j = 0; j < MAX_ROWS; j++) row_tab_r[j] <= vpos_t'(setup_row_start[j]);
-    end else if (issue && last_run) begin
-      row_tab_r[w_row_r] <= end_pos;
-    end
-  end
-
-  // Cut the segment at the filler start and at the wrap
-  assign run_room = w_pos_r.lt_fs ? w_pos_r.to_fs : w_pos_r.to_len;
-  assign last_run = (NCB_W'(w_rem_r) <= run_room);
-  assign run_len = last_run ? w_rem_r : COUNT_W'(run_room);
-  assign run_p = w_pos_r.lt_fs ? w_pos_r.v : (w_pos_r.v + nf_r);
-
-  always_comb begin
-    if (w_pos_r.lt_fs && !fs_is_len_r) begin
-      cut_pos.v = fs_r;
-      cut_pos.to_fs = '0;
-      cut_pos.to_len = len_r - fs_r;
-      cut_pos.lt_fs = 1'b0;
-    end else begin
-      cut_pos = wrap_pos_r;
-    end
-  end
-
-  always_comb begin
-    if (w_pos_r.to_len == NCB_W'(w_rem_r)) begin
-      end_pos = wrap_pos_r;
-    end else begin
-      end_pos.v = w_pos_r.v + NCB_W'(w_rem_r);
-      end_pos.to_fs = w_pos_r.to_fs - NCB_W'(w_rem_r);
-      end_pos.to_len = w_pos_r.to_len - NCB_W'(w_rem_r);
-      end_pos.lt_fs = w_pos_r.lt_fs && (w_pos_r.to_fs != NCB_W'(w_rem_r));
-    end
-  end
-
-  // Move to the next row of the round, or to row 0 of the next round
-  assign row_end = (4'(w_row_r) == qm_r - 1'b1);
-  assign next_left = round_left_r - E_W'(LANES);
-  assign blk_end = last_run && row_end && (round_left_r <= E_W'(LANES));
-  assign next_count = row_end ? round_count(next_left) : round_count(round_left_r);
-
-  always_comb begin
-    if (qm_r == 4'd1) next_pos = end_pos;
-    else if (row_end) next_pos = row_tab_r[0];
-    else next_pos = row_tab_r[w_row_r+1'b1];
-  end
-
-  assign issue = walk_active_r && (credit_r != '0);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || clr) begin
-      walk_active_r <= 1'b0;
-    end else if (load) begin
-      walk_active_r <= 1'b1;
-    end else if (issue && blk_end) begin
-      walk_active_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (load) begin
-      w_pos_r <= vpos_t'(setup_row_start[0]);
-      w_rem_r <= first_count;
-      w_lane_r <= '0;
-      w_row_r <= '0;
-      round_left_r <= setup_row_len;
-    end else if (issue) begin
-      if (!last_run) begin
-        w_pos_r <= cut_pos;
-        w_rem_r <= w_rem_r - run_len;
-        w_lane_r <= w_lane_r + run_len;
-      end else begin
-        w_pos_r <= next_pos;
-        w_rem_r <= next_count;
-        w_lane_r <= '0;
-        w_row_r <= row_end ? '0 : w_row_r + 1'b1;
-        if (row_end) round_left_r <= next_left;
-      end
     end
   end
 
@@ -268,7 +139,7 @@ module ym_enc_rm
     if (!i_rst_n || clr) begin
       credit_r <= CREDIT_W'(SEG_DEPTH);
     end else begin
-      credit_r <= credit_r - CREDIT_W'(issue && last_run) + CREDIT_W'(seg_pop);
+      credit_r <= credit_r - CREDIT_W'(issue && seg_end) + CREDIT_W'(seg_pop);
     end
   end
 
@@ -303,12 +174,12 @@ module ym_enc_rm
       run_word_r <= CW_WORD_W'(run_p >> OFFSET_W);
       run_meta_r.offset <= run_p[OFFSET_W-1:0];
       run_meta_r.len <= run_len;
-      run_meta_r.lane <= w_lane_r;
-      run_meta_r.row <= w_row_r;
-      run_meta_r.qm <= qm_r;
+      run_meta_r.lane <= run_lane;
+      run_meta_r.row <= run_row;
+      run_meta_r.qm <= qm;
       run_meta_r.side <= side_r;
-      run_meta_r.seg_end <= last_run;
-      run_meta_r.round_end <= last_run && row_end;
+      run_meta_r.seg_end <= seg_end;
+      run_meta_r.round_end <= round_end;
       run_meta_r.blk_last <= blk_end;
       run_meta_r.tb_last <= blk_end && tb_last_r;
     end
@@ -459,7 +330,12 @@ module ym_enc_rm
   assign {seg_data, seg_bits, seg_row, seg_qm, seg_round_end, seg_blk_last, seg_tb_last} = seg_out;
   assign seg_pop = seg_valid && seg_ready;
 
-  ym_enc_ilv u_ilv (
+  logic [LANES-1:0] chunk_data;
+
+  ym_rm_ilv #(
+    .LANES(LANES),
+    .ELEM_W(1)
+  ) u_ilv (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
     .i_clr(clr),
@@ -474,11 +350,14 @@ module ym_enc_rm
     .i_seg_tb_last(seg_tb_last),
     .o_chunk_valid(o_bits_valid),
     .i_chunk_ready(i_bits_ready),
-    .o_chunk_data(o_bits_data),
+    .o_chunk_data(chunk_data),
     .o_chunk_count(o_bits_count),
     .o_chunk_blk_last(o_bits_blk_last),
     .o_chunk_tb_last(o_bits_tb_last)
   );
+
+  // Put the first bit of the chunk at the top
+  assign o_bits_data = {<<{chunk_data}};
 
 `ifndef SYNTHESIS
   /* verilator lint_off UNUSEDSIGNAL */
@@ -486,20 +365,9 @@ module ym_enc_rm
   /* verilator lint_on UNUSEDSIGNAL */
   assign unused_quiesce = i_srst_quiesce;
 
-  a_run_in_buffer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || clr)
-    issue |-> 32'(run_p) + 32'(run_len) <= 32'(ncb_r) && run_len != '0);
   a_run_in_words :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || clr)
     issue |-> 32'(run_p) + 32'(run_len) <= CB_COLS * Z_MAX);
-  a_run_in_segment :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || clr)
-    issue |-> 32'(w_lane_r) + 32'(run_len) <= LANES);
-  a_walker_distances :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || clr)
-    walk_active_r |-> w_pos_r.v < len_r && w_pos_r.to_len == len_r - w_pos_r.v
-                      && w_pos_r.lt_fs == (w_pos_r.v < fs_r)
-                      && (!w_pos_r.lt_fs || w_pos_r.to_fs == fs_r - w_pos_r.v));
   a_seg_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || clr) seg_push |-> seg_fifo_ready);
   a_credit_bound :
@@ -513,8 +381,7 @@ module ym_enc_rm
       i_cw_side
   ));
   a_load_other_side :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || clr)
-    cw_take && walk_active_r |-> i_cw_side != side_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clr) cw_take && walking |-> i_cw_side != side_r);
 
   // Follow the blocks held, oldest first, and count those whose last read is issued
   logic held_sides[$];
