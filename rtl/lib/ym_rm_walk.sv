@@ -106,6 +106,7 @@ module ym_rm_walk
     end
   end
 
+  // Load a segment or step to its next run
   always_ff @(posedge i_clk) begin
     if (i_load) begin
       pos_r <= load_pos;
