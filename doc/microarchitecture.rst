@@ -235,9 +235,9 @@ ym_soft_pack       places each column at its lane offset (column c starts at
 export buffer      396 words of 512 bits, eight banks of ym_ram_1rw (two
                    fakeram7_64x256 macros each).
 ym_soft_match      walks the block's E positions from k0 in de-interleaver row
-                   order, cuts each 64-offset row segment at the filler start and
-                   at the wrap at Ncb, and reads each run from two banks.
-ym_soft_ilv        collects the Qm row segments of one round in flops and gathers
+                   order through ym_rm_select, 64 positions per segment, and
+                   reads each run from two banks (see Shared rate matching).
+ym_rm_ilv          collects the Qm row segments of one round in flops and gathers
                    them into chunks of 64 values in packet order.
 ym_soft_wr         packs chunks into beats, so that a block starts where the
                    previous one ended, and writes them through ym_wr_run (see
@@ -353,6 +353,56 @@ lagging flag.
 
 ``o_axi_idle`` is high when no granted burst is outstanding.
 
+Shared rate matching
+--------------------
+
+Rate recovery and the two rate matchers visit the same circular-buffer
+positions, so they share one position walk. Each unit keeps its own
+packing and buffering in front of it and behind it. The walk and its
+helpers are in rtl/lib:
+
+============  ======================================================  ==========================
+Module        Function                                                Used by
+============  ======================================================  ==========================
+ym_rm_pkg     the position type (non-filler index v with its          every module below
+              distances to the filler start and to the wrap) and its
+              constructor
+ym_rm_geom    the filler range clipped at Ncb, the non-filler length  ym_rrec, ym_rm_select
+              L and the non-filler index of k0, four cycles after
+              its inputs
+ym_rm_walk    the walker's position, segment count, lane and row,     ym_rrec_walk, ym_rm_select
+              the position at which each of up to 8 rows stopped,
+              and the cut of each segment into runs at the filler
+              start and at the wrap, one run per cycle
+ym_rm_select  the setup of a block (E / Qm, the row step modulo L,    ym_soft_match, ym_enc_rm
+              the row starts), which can run while the previous
+              block is walked, and the walk of its rows round by
+              round through ym_rm_walk
+ym_rm_ilv     the Qm-row interleaver of one round, over a segment     ym_soft, ym_enc_rm
+              width (``LANES``) and an element width (``ELEM_W``)
+============  ======================================================  ==========================
+
+==============  =====  =======  ===============================================================
+Instance        LANES  Element  In front and behind
+==============  =====  =======  ===============================================================
+ym_rrec_walk    64     8 bits   row segments of the LLR stream in, runs to the read-modify-write
+ym_soft_match   64     8 bits   runs read from two of eight export-buffer banks, 8-entry
+                                segment FIFO, ym_rm_ilv toward ym_soft_wr
+ym_enc_rm       128    1 bit    runs read from the codeword buffer, 8-entry segment FIFO,
+                                ym_rm_ilv and a bit reversal toward ym_enc_out
+==============  =====  =======  ===============================================================
+
+A segment is loaded into ym_rm_walk either at a given position or at the
+position where its row stopped. The rate matchers load row 0 of a block at
+its computed start and every later segment from its row's stored position.
+Rate recovery learns its rows from the stream instead: row 0 starts at k0,
+and a new row of round 0 starts one row step after the previous row's
+start. ym_rrec_walk forms that start by parallel sums, with a bit-serial
+remainder under heavy repetition, and loads it directly. When the run that
+ends a row's segment and the load of that row's next segment fall in the
+same cycle (Qm 1), the walk takes the ending run's position instead of the
+stored one.
+
 Downlink encoder
 ----------------
 
@@ -373,7 +423,7 @@ ym_enc_in      ym_enc_in_rd, ym_enc_in_seg,         Reads the payload (ID 5), at
 ym_enc_core    ym_enc_core_setup, ym_enc_core_gen,  Encodes one circulant per cycle and writes the
                ym_enc_core_dp, ym_enc_core_wr,      circular buffer into the codeword buffer.
                ym_enc_ibuf, ym_enc_cwbuf
-ym_enc_rm      ym_enc_rm_setup, ym_enc_ilv          Selects E bits per block and interleaves them.
+ym_enc_rm      ym_rm_select, ym_rm_ilv              Selects E bits per block and interleaves them.
 ym_enc_out     ym_wr_run                            Concatenates the blocks' bits into the output
                                                     run and writes it (ID 6).
 =============  ===================================  ==============================================
@@ -579,32 +629,32 @@ Rate matcher
 
 The E bits of a block form Qm interleaver rows of E / Qm bits, row j
 starting j E / Qm bits into the selection. ym_enc_rm walks them round by
-round. A round reads the next segment of row 0, then of row 1, and so on to
-the last row, a segment being 128 bits or, in the last round, the rest of
-the row. The walker keeps its place as a non-filler index v from 0 to L - 1,
-where L is Ncb less the filler positions below Ncb, together with its
-distances to the filler start and to the wrap. A segment that crosses either
-is cut there into runs, one per cycle, without a wide compare. A run reads
-two adjacent words at position p, which is v below the filler start and v
-plus the filler count above it. The data is shifted by the run's offset into
-its lanes of a segment register, and a complete segment enters an 8-entry
-FIFO toward the interleaver, whose slots the walker reserves by a credit
-count.
+round through ym_rm_select (see Shared rate matching). A round reads the
+next segment of row 0, then of row 1, and so on to the last row, a segment
+being 128 bits or, in the last round, the rest of the row. The walker keeps
+its place as a non-filler index v from 0 to L - 1, where L is Ncb less the
+filler positions below Ncb, together with its distances to the filler start
+and to the wrap. A segment that crosses either is cut there into runs, one
+per cycle, without a wide compare. A run reads two adjacent words at
+position p, which is v below the filler start and v plus the filler count
+above it. The data is shifted by the run's offset into its lanes of a
+segment register, and a complete segment enters an 8-entry FIFO toward the
+interleaver, whose slots the walker reserves by a credit count.
 
-ym_enc_rm_setup prepares the next block while the current one is walked. It
-derives the filler range, L, the non-filler index of k0 and E / Qm, and
-accumulates the row starts v0 + j E / Qm modulo L one row per cycle, 14
-cycles in all at Qm 8. E / 6 is computed as E / 2 times the inverse of 3
-modulo 2^23, which is exact because E / 2 is a multiple of 3. When E / Qm is
-L or more (heavy repetition) the row step is first reduced modulo L by the
-sequential divider ym_divider, which adds about 24 cycles to that block's
-setup.
+The setup stage of ym_rm_select prepares the next block while the current
+one is walked. It derives the filler range, L, the non-filler index of k0
+and E / Qm, and accumulates the row starts v0 + j E / Qm modulo L one row
+per cycle, 14 cycles in all at Qm 8. E / 6 is computed as E / 2 times the
+inverse of 3 modulo 2^23, which is exact because E / 2 is a multiple of 3.
+When E / Qm is L or more (heavy repetition) the row step is first reduced
+modulo L by the sequential divider ym_divider, which adds about 24 cycles to
+that block's setup.
 
-ym_enc_ilv writes the Qm segments of a round into one of two round buffers
+ym_rm_ilv writes the Qm segments of a round into one of two round buffers
 and then reads the round as Qm chunks of 128 bits. Bit n of the round comes
-from row n mod Qm at offset n / Qm, a fixed gather for each Qm, and the
-first bit in transmission order goes to bit 127. Only the last chunk of a
-block can be partial.
+from row n mod Qm at offset n / Qm, a fixed gather for each Qm. ym_enc_rm
+reverses each chunk behind it, so that the first bit in transmission order
+goes to bit 127. Only the last chunk of a block can be partial.
 
 Output
 ~~~~~~
@@ -713,4 +763,15 @@ ym_ring_wr          ENTRY_BYTES, MAX_WRITES, FLAG_W, CLEAR_ADDR; i_srst_quiesce,
 ym_wr_run           STAGE_DEPTH, BEATS_W, HAS_CHECK; i_srst_quiesce, i_clr,
                     o_axi_idle, the run record, the beats, the check result, AW, W
                     and B toward the arbiter, the outcome. See Shared write-out.
+ym_rm_geom          i_clk, the block's BG, Zc, K', Ncb and k0; filler start, filler
+                    count, L, start index and the flag that no position follows the
+                    fillers. See Shared rate matching.
+ym_rm_walk          LANES; i_clk, the geometry, the row starts, the segment load
+                    (row, count, direct position), the step; the present run
+                    (last, position, length, lane, row).
+ym_rm_select        LANES; i_clk, i_rst_n, i_clr, the block parameters with i_start
+                    and o_idle, i_go, o_load, i_issue_en; the issued run with its
+                    segment, round and block ends, and Qm of the walked block.
+ym_rm_ilv           LANES, ELEM_W; i_clk, i_rst_n, i_clr, the row segments, the
+                    chunks in transmission order, element 0 at the bottom.
 ==================  ================================================================

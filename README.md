@@ -137,7 +137,7 @@ synthesis, layout, simulation and equivalence tools are in `tools/` (see
 | `make lint` | Verible formatting of every SystemVerilog file, Verilator `-Wall` and slang on the default and the all-out build | yes |
 | `make elab` | structural elaboration of the default and the all-out build: no latch, loop, undriven or multiply driven net, and no read that can pass the end of an array | yes |
 | `make formal` | SymbiYosys proofs at `Z_MAX` 16 (`formal/README.rst`) | yes |
-| `make mutants` | the 67 planted faults of `dv/mutants/mutants.tsv`, each against its test, and the equivalence job of each mutant listed in `dv/mutants/equivalent.tsv` | yes |
+| `make mutants` | the 71 planted faults of `dv/mutants/mutants.tsv`, each against its test, and the equivalence job of each mutant listed in `dv/mutants/equivalent.tsv` | yes |
 | `make test` | reference-model tests, unit testbenches, and every top-level case of `dv/tests/cases/` against the reference model from a random start state, in the default build (`top-<case>`) and in the all-out build (`top-allout-<case>`), and two all-out cases built by Verilator (`vlt-allout-<case>`) | yes |
 | `make coverage` | line and branch coverage of the RTL and the test plan's cover points in Verilator over the top-level cases, default and all-out build | yes |
 | `make model` | Murphi models of the HARQ buffer protocol (needs the `rumur` package) | no |
@@ -170,7 +170,7 @@ synthesis, layout, simulation and equivalence tools are in `tools/` (see
 | Early start: TLAST-to-completion latency saved by one pre-iteration, slow stream, BG1 Zc 256 | at least one iteration (309 cycles) | 353 cycles (585 against 232) | `make test` (`top-early_start_latency`) |
 | Early start: same, BG2 Zc 176 | at least one iteration (219 cycles) | 263 cycles (441 against 178) | `make test` (`top-early_start_latency`) |
 | Top-level cases against the reference model, both builds | all pass | 132 cases, 254 runs (9 encoder cases and one two-core case run in the default build only) and 2 Verilator runs of the all-out build; every run passed | `make test` |
-| Planted faults caught | 67, at most 2 waived | 64 killed, 1 proved equivalent, 2 waived | `make mutants` |
+| Planted faults caught | 71, at most 2 waived | 64 killed, 1 proved equivalent, 2 waived of the first 67 in `make mutants`; of the 4 drawn over the rate-matching library modules, 3 killed and 1 proved equivalent in their own runs (`run.py --one`) | `make mutants` |
 | Line and branch coverage of the RTL, default build and all-out build | 90% each in each build | 98.0% lines, 96.3% branches; all-out 96.7% lines, 94.2% branches | `make coverage` |
 | Cover points of the test plan, over both builds | every bin hit or listed with a reason | 433 of 439 hit, 6 listed with their reasons (three of them encoder bins), 9 left out as unreachable | `make coverage` |
 | Formal properties at `Z_MAX` 16 | 9 | 9 proved by k-induction, among them every accepted encode descriptor completing exactly once and in order, and the encoder core never writing a codeword side that the rate matcher reads | `make formal` |
@@ -251,8 +251,11 @@ unit are unchanged.
 - With one core, nothing checks the dispatch order in ym_out, because there
   is only one source.
 - Two mutants are waived as unobservable at the ports (`dv/mutants/waivers.tsv`),
-  and one (M62) is proved equivalent by an equivalence job that `make
-  mutants` runs (`dv/mutants/equivalent.tsv`).
+  and two (M62 and M74) are proved equivalent by equivalence jobs that `make
+  mutants` runs (`dv/mutants/equivalent.tsv`). M74 is equivalent because
+  `dv/mutants/run.py` applies a fault to the first match of its old text on
+  the line, here the part-select of a one-bit element, and not to the
+  operator that `draw.py` picked.
 - Coverage counts no branch that ends in `return` (a Verilator limit), so
   the saturation branches of scaling, accumulation and the CNU are only
   seen through the tests. The Verilator runs start from all zeros, not from
@@ -312,11 +315,16 @@ unit are unchanged.
 - The table modules of ym_sched are checked at netlist level only for the
   dual-issue build that is laid out, and keeping them apart costs about
   2,200 cells (16 percent) of the block.
-- The encoder's rate matcher and interleaver (ym_enc_rm, ym_enc_rm_setup,
-  ym_enc_ilv) repeat the structure of ym_soft's (ym_soft_match,
-  ym_soft_ilv) at bit width instead of byte width, in several runs of 30 to
-  40 lines. They are not one parameterized module, so a fix in one must be
-  checked in the other.
+- Rate recovery and the two rate matchers share the block geometry and the
+  position walk (ym_rm_geom, ym_rm_walk), and the two rate matchers also
+  share the block setup, the walk round by round (ym_rm_select) and the Qm
+  interleaver (ym_rm_ilv). Still repeated in ym_soft_match and ym_enc_rm are
+  the read stages behind the walk, the placement of each run into its
+  segment and the 8-entry segment FIFO with its credit count, 130 to 160
+  lines in each that differ in element width, read latency and memory, so a
+  fix there must still be made in both. ym_rrec_walk finds its row starts from
+  the stream with its own bit-serial remainder, where the rate matchers use
+  ym_divider.
 - The encoder sustains 94 cycles per code block in the throughput
   condition, set by its two codeword sides: the rate matcher takes the
   second side for its setup while it still walks the first. A third side
