@@ -1,5 +1,6 @@
 rtl/ym_pkg.sv
 rtl/ym_bg_pkg.sv
+rtl/lib/ym_rm_pkg.sv
 rtl/lib/ym_fifo.sv
 rtl/lib/ym_skid.sv
 rtl/lib/ym_ram_1r1w.sv
@@ -11,6 +12,10 @@ rtl/lib/ym_ring_wr.sv
 rtl/front/ym_regs.sv
 rtl/front/ym_srst.sv
 rtl/front/ym_divider.sv
+rtl/lib/ym_rm_geom.sv
+rtl/lib/ym_rm_walk.sv
+rtl/lib/ym_rm_select.sv
+rtl/lib/ym_rm_ilv.sv
 rtl/front/ym_derive.sv
 rtl/front/ym_part.sv
 rtl/front/ym_desc_fetch.sv
@@ -58,7 +63,6 @@ rtl/front/ym_harq.sv
 rtl/soft/ym_soft_order.sv
 rtl/soft/ym_soft_pack.sv
 rtl/soft/ym_soft_match.sv
-rtl/soft/ym_soft_ilv.sv
 rtl/soft/ym_soft_wr.sv
 rtl/soft/ym_soft.sv
 rtl/out/ym_crc_tb.sv
@@ -79,8 +83,6 @@ rtl/enc/ym_enc_core_gen.sv
 rtl/enc/ym_enc_core_dp.sv
 rtl/enc/ym_enc_core_wr.sv
 rtl/enc/ym_enc_core.sv
-rtl/enc/ym_enc_rm_setup.sv
-rtl/enc/ym_enc_ilv.sv
 rtl/enc/ym_enc_rm.sv
 rtl/enc/ym_enc_out.sv
 rtl/enc/ym_enc_cmpl.sv
