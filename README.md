@@ -251,11 +251,13 @@ unit are unchanged.
 - With one core, nothing checks the dispatch order in ym_out, because there
   is only one source.
 - Two mutants are waived as unobservable at the ports (`dv/mutants/waivers.tsv`),
-  and two (M62 and M74) are proved equivalent by equivalence jobs that `make
-  mutants` runs (`dv/mutants/equivalent.tsv`). M74 is equivalent because
-  `dv/mutants/run.py` applies a fault to the first match of its old text on
-  the line, here the part-select of a one-bit element, and not to the
-  operator that `draw.py` picked.
+  and one (M62) is proved equivalent by an equivalence job that `make
+  mutants` runs (`dv/mutants/equivalent.tsv`). `dv/mutants/run.py` applies
+  a fault to the first match of its old text on the line, which is not
+  always the operator that `draw.py` picked: M81 turns the ascending
+  part-select of an interleaver element into a descending one, which is
+  caught only through the byte-wide instance of the soft-output unit
+  (`unit-ym_soft`).
 - Coverage counts no branch that ends in `return` (a Verilator limit), so
   the saturation branches of scaling, accumulation and the CNU are only
   seen through the tests. The Verilator runs start from all zeros, not from
