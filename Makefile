@@ -221,13 +221,16 @@ mutants-clear:
 $(MUTANT_OUTCOMES): $(MUTANT_DIR)/%.outcome: mutants-clear
 	@$(PYTHON) dv/mutants/run.py --build $(MUTANT_DIR) --one $*
 
-# Source formatting of the RTL, testbenches and proofs; fails on any file the formatter would change
+# Source formatting of the RTL, testbenches and proofs; fails on any file the formatter would
+# change, and on any file it cannot parse, which the formatter itself passes unchanged
 VERIBLE_FLAGS := rtl/verible.flags
 .PHONY: format-check
 format-check:
 	@fail=0; total=0; for f in $$(find rtl dv formal syn -name '*.sv' | sort); do \
 	  total=$$((total+1)); \
-	  if ! verible-verilog-format --verify --flagfile=$(VERIBLE_FLAGS) $$f > /dev/null 2>&1; then \
+	  if ! verible-verilog-syntax $$f > /dev/null 2>&1; then \
+	    echo "format-check: $$f does not parse"; fail=$$((fail+1)); \
+	  elif ! verible-verilog-format --verify --flagfile=$(VERIBLE_FLAGS) $$f > /dev/null 2>&1; then \
 	    echo "format-check: $$f is not formatted"; fail=$$((fail+1)); \
 	  fi; \
 	done; \
