@@ -427,8 +427,8 @@ test name is a result of ``make test`` unless another target is named.
        cell, so the guarantee is narrowed: the cell field is trusted, and
        partitioning protects against wrong offsets, sizes and stale
        windows. The specification says so.
-     - ``top-part_other_cell`` in both builds
-     - PENDING
+     - ``top-part_dr34_other_cell`` in both builds
+     - yes, passes
    * - DR-35
      - Job J0 of cell 0 has passed its check and its writes are still to
        come. Software disables cell 0, sets window 1 over J0's buffer and
@@ -437,9 +437,10 @@ test name is a result of ``make test`` unless another target is named.
      - High
      - An enable is refused when its window overlaps any window that is
        enabled or has a nonzero count.
-     - ``top-part_enable_overlap`` in both builds, ``unit-ym_part``, the
-       partition proof (make formal) and the partition model (make model)
-     - PENDING
+     - ``top-part_dr35_enable_overlap`` in both builds, ``unit-ym_part``,
+       the partition proof ``ym_part`` (make formal) and the window model
+       (make model)
+     - yes, passes
    * - DR-36
      - An 8-block retransmission of cell 2 gets an error response on write
        2, so the later writes are skipped and the busy state ended with
@@ -451,9 +452,10 @@ test name is a result of ``make test`` unless another target is named.
      - The count is given back, and the busy state ends, only when the
        transport block has no read due or outstanding and every issued
        write has its response.
-     - ``top-part_write2_err_move`` and ``top-part_fast_writes_move`` in
-       both builds, ``unit-ym_harq``, the partition model (make model)
-     - PENDING
+     - ``top-part_dr36_write_err`` (write 2 fails, writes answer far faster
+       than reads, software waits for the count and moves the window) in
+       both builds, ``unit-ym_harq``, the window model (make model)
+     - yes, passes
    * - DR-37
      - A VALID header in the cell's own window matches the descriptor but
        has map bits 50 to 127 set for a BG2 Zc 384 block whose buffer ends
@@ -463,9 +465,9 @@ test name is a result of ``make test`` unless another target is named.
      - Medium
      - The HARQ unit masks every stored map to the graph's columns (0 to
        65 for BG1, 0 to 49 for BG2).
-     - ``top-part_stray_map`` in both builds, ``unit-ym_harq``, the
-       footprint proof (make formal)
-     - PENDING
+     - ``top-part_dr37_stray_map`` in both builds, ``unit-ym_harq``, the
+       footprint check ``ym_harq_footprint`` (make formal)
+     - yes, passes
    * - DR-38
      - With a 32-bit window size in 4 KB pages, window 0 at reset covers
        only the first 16 TB, so a cell-0 job at harq_addr 2^44, legal in
@@ -473,5 +475,6 @@ test name is a result of ``make test`` unless another target is named.
      - Medium
      - Each window has a 52-bit base page and an inclusive 52-bit limit
        page, and window 0 resets to the whole 64-bit space.
-     - ``top-part_cell0_high`` and ``top-part_window_top`` in both builds
-     - PENDING
+     - ``top-part_dr38_cell0_high`` and ``top-part_address_top`` in both
+       builds
+     - yes, passes

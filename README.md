@@ -1,4 +1,4 @@
-# Yuma-LDPC 1.4
+# Yuma-LDPC 1.5
 
 Yuma-LDPC is a 5G NR shared-channel LDPC subsystem in SystemVerilog. In the
 uplink direction it takes descriptors from a ring in host memory and the LLRs
@@ -112,13 +112,34 @@ and the interrupt.
   write arbiter takes five sources and the host read arbiter three, as
   arrays with a block mask per source, round robin by whole bursts, with
   responses and read data routed by ID.
+- Per-cell HARQ partitioning (`HARQ_CELLS`, 8 in both builds). Each cell's
+  software owns a window of the HARQ memory (52-bit base and inclusive
+  limit pages, an enable and a read-only in-flight count), and descriptors
+  name their buffer by cell (`harq_cell`) and offset. ym_part checks every
+  transport block with `harq_en` once, during the derivation: the cell is
+  below `HARQ_CELLS` and enabled, and offset + 2560 + C S fits the window
+  in 65-bit arithmetic. A job that passes gets the absolute address and
+  takes a count, which the HARQ unit gives back once its transport block
+  has nothing left on either HARQ channel. A job that fails is handled as
+  an illegal descriptor and completes with harq_acc_err, counted in
+  `ERR_HARQ_ACC` and reported by an interrupt cause. Window writes are
+  decided in order with the checks: a base or limit write needs the cell
+  disabled with a count of 0, an enable needs a window that overlaps no
+  window that is enabled or still counted, and a refused write answers
+  SLVERR. The HARQ unit masks every stored map to the graph's columns.
+  After reset window 0 covers the whole address space, so descriptors of
+  cell 0 run as before.
+- One rate-matching position walk (ym_rm_walk, with ym_rm_geom and
+  ym_rm_select) and one Qm interleaver (ym_rm_ilv) in `rtl/lib/`, used by
+  rate recovery, the soft-output export and the encoder's rate matcher at
+  their own segment and element widths.
 - Transport-block assembly with CRC24A or CRC16, AXI4 write-out that never
   crosses 4 KB.
 
 The default build has two cores, dual issue and companded HARQ storage. The
 all-out build (`DEC_CORES=1 DUAL_ISSUE=0 HARQ_COMPAND=0`) has one core and
-neither feature, and the same encoder. This is release 1.4 (`VERSION`
-register 0x0001_0004). The interface is specified in `doc/interface.rst`,
+neither feature, and the same encoder. This is release 1.5 (`VERSION`
+register 0x0001_0005). The interface is specified in `doc/interface.rst`,
 the register header is `sw/ym_regs.h`, and the design review table is
 `doc/design_review.rst`.
 
