@@ -2,7 +2,9 @@
 
 SIM ?= poppy
 SIM_SEED ?= 1
-SIM_FLAGS ?= --timescale 1ns/1ps
+# Run each simulation on one thread, because make already runs one job per core
+# and the extra threads of a run only add CPU time
+SIM_FLAGS ?= --timescale 1ns/1ps --threads 1 --build-threads 1
 
 # Compile and run one testbench: $(call sim_run,FILELIST,TOP,LOG,EXTRA)
 define sim_run
