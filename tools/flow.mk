@@ -6,9 +6,14 @@ SIM_SEED ?= 1
 # and the extra threads of a run only add CPU time
 SIM_FLAGS ?= --timescale 1ns/1ps --threads 1 --build-threads 1
 
+# With SIM_STOP_AT_ERROR set, the first error ends a run. The mutants set it, because
+# they only ask whether their test fails.
+SIM_STOP_AT_ERROR ?=
+sim_stop = $(if $(SIM_STOP_AT_ERROR),--stop-after-errors 1)
+
 # Compile and run one testbench: $(call sim_run,FILELIST,TOP,LOG,EXTRA)
 define sim_run
-$(SIM) sim $(SIM_FLAGS) -f $(1) --top $(2) --seed $(SIM_SEED) $(4) > $(3) 2>&1; \
+$(SIM) sim $(SIM_FLAGS) $(sim_stop) -f $(1) --top $(2) --seed $(SIM_SEED) $(4) > $(3) 2>&1; \
   status=$$?; tail -n 3 $(3); exit $$status
 endef
 
