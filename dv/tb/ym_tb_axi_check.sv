@@ -41,8 +41,9 @@ module ym_tb_axi_check
   input logic i_rlast
 );
 
-  // Reset is synchronous, so outputs may hold their old value in its first cycle
-  logic reset_held;
+  // Reset is synchronous, so outputs may hold their old value in its first cycle. The
+  // flag starts clear, because no reset cycle has passed before the first edge.
+  logic reset_held = 1'b0;
   int unsigned writes_open;
   int unsigned reads_open;
 

@@ -100,7 +100,8 @@ module ym_tb_checker
   input logic o_irq
 );
 
-  logic reset_held;
+  // No reset cycle has passed before the first edge
+  logic reset_held = 1'b0;
 
   always @(posedge i_clk) reset_held <= !i_rst_n;
 
