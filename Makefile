@@ -5,19 +5,20 @@ BUILD ?= build
 PYTHON ?= python3
 JOBS ?= $(shell nproc)
 
-include tools/flow.mk
-include tools/synth.mk
-include dv/coverage.mk
-include dv/bler/bler.mk
-
 RTL_F := rtl/ym.f
 MODELS_F := rtl/lib/macros/models.f
 UNIT_TBS := $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f))
+UNIT_GEN := $(patsubst dv/unit/%/gen_vectors.py,%,$(wildcard dv/unit/*/gen_vectors.py))
 CASES := $(patsubst dv/tests/cases/%.yaml,%,$(wildcard dv/tests/cases/*.yaml))
 RESULTS := $(BUILD)/results
 
 # Parameters of the all-out build; the default build takes the top's defaults
 ALLOUT_PARAMS := DEC_CORES=1 DUAL_ISSUE=0 HARQ_COMPAND=0
+
+include tools/flow.mk
+include tools/synth.mk
+include dv/coverage.mk
+include dv/bler/bler.mk
 
 .PHONY: all lint test elab test-unit test-model test-top summary clean
 
@@ -25,7 +26,7 @@ all: lint test elab
 
 # Lint of the default and the all-out build
 
-lint: format-check
+lint: format-check sequence-check
 	@echo "lint: default build"
 	verilator --lint-only -Wall --top-module ym_top rtl/lint.vlt -f $(RTL_F) -f $(MODELS_F)
 	@echo "lint: all-out build"
@@ -44,14 +45,29 @@ elab:
 	( $(call elab_run,$(RTL_F),$(MODELS_F),$(BUILD)/elab/elab_allout.log,$(ALLOUT_PARAMS)) ) || fail=1; \
 	[ $$fail -eq 0 ]
 
-# Unit testbenches
+# Inputs and expected values come from the reference model; these are the sources
+# of every generator, so that a case or a vector set is written once and kept
+GEN_SOURCES := $(wildcard dv/model/gen_case.py dv/model/ym_model/*.py dv/unit/*/gen_vectors.py rtl/gen/*.py)
+
+# Unit testbenches, each reading its vectors from a folder that the mutants of its unit share
+UNIT_VECTORS := $(patsubst %,$(BUILD)/unit/%/vectors.status,$(UNIT_GEN))
+
 test-unit: $(addprefix $(RESULTS)/unit-,$(UNIT_TBS))
+
+$(UNIT_VECTORS): $(BUILD)/unit/%/vectors.status: $(GEN_SOURCES)
+	@rm -rf $(@D)/vectors
+	@mkdir -p $(@D)/vectors
+	@echo "unit: $* vectors"
+	@if $(PYTHON) dv/unit/$*/gen_vectors.py $(@D)/vectors > $(@D)/gen.log 2>&1; \
+	  then echo ok > $@; else echo "unit: $* vectors FAIL"; tail -n 3 $(@D)/gen.log; echo fail > $@; fi
+
+$(addprefix $(RESULTS)/unit-,$(UNIT_GEN)): $(RESULTS)/unit-%: $(BUILD)/unit/%/vectors.status
 
 $(RESULTS)/unit-%: FORCE
 	@mkdir -p $(RESULTS) $(BUILD)/unit/$*
 	@echo "unit: $*"
-	@if ( [ ! -f dv/unit/$*/gen_vectors.py ] || $(PYTHON) dv/unit/$*/gen_vectors.py $(BUILD)/unit/$* > $(BUILD)/unit/$*/gen.log 2>&1 ) \
-	  && ( $(call sim_run,dv/unit/$*/files.f,$*_tb,$(BUILD)/unit/$*/sim.log,+vec_dir=$(BUILD)/unit/$*) ) \
+	@if ( [ ! -f dv/unit/$*/gen_vectors.py ] || [ "$$(cat $(BUILD)/unit/$*/vectors.status)" = ok ] ) \
+	  && ( $(call sim_run,dv/unit/$*/files.f,$*_tb,$(BUILD)/unit/$*/sim.log,+vec_dir=$(BUILD)/unit/$*/vectors) ) \
 	  && grep -q "PASS $*" $(BUILD)/unit/$*/sim.log; \
 	  then echo pass > $@; else echo fail > $@; fi
 
@@ -63,70 +79,88 @@ test-model:
 	  then echo pass > $(RESULTS)/model; else echo fail > $(RESULTS)/model; fi
 
 # Top-level cases against the reference model, each in the default and the all-out build.
-# A case whose builds key leaves a build out gets the result skip there.
+# Each case is generated once per build into $(BUILD)/top/RUN, which every run of it reads
+# (RUN is the case, or allout-CASE). A case whose builds key leaves a build out gets the
+# result skip there.
 TOP_DEFAULT := $(addprefix $(RESULTS)/top-,$(CASES))
 TOP_ALLOUT := $(addprefix $(RESULTS)/top-allout-,$(CASES))
+CASE_GEN_DEFAULT := $(patsubst %,$(BUILD)/top/%/gen.status,$(CASES))
+CASE_GEN_ALLOUT := $(patsubst %,$(BUILD)/top/allout-%/gen.status,$(CASES))
 
 test-top: $(TOP_DEFAULT) $(TOP_ALLOUT)
 
-# Generate and run one case: $(call top_case,CASE,BUILD_NAME,RUN_NAME,SIMULATOR_PARAMETERS)
+# Generate one case into its folder: $(call case_gen,CASE,BUILD_NAME,RUN)
+define case_gen
+@rm -rf $(@D)
+@mkdir -p $(@D)
+@echo "gen: $(3)"
+@if ! $(PYTHON) dv/model/gen_case.py --build $(2) dv/tests/cases/$(1).yaml $(@D) > $(@D)/gen.log 2>&1; \
+  then echo "gen: $(3) FAIL"; tail -n 3 $(@D)/gen.log; echo fail > $@; \
+  elif [ -f $(@D)/skipped ]; then echo skip > $@; else echo ok > $@; fi
+endef
+
+$(CASE_GEN_DEFAULT): $(BUILD)/top/%/gen.status: dv/tests/cases/%.yaml $(GEN_SOURCES)
+	$(call case_gen,$*,default,$*)
+
+$(CASE_GEN_ALLOUT): $(BUILD)/top/allout-%/gen.status: dv/tests/cases/%.yaml $(GEN_SOURCES)
+	$(call case_gen,$*,allout,allout-$*)
+
+# Run one case in the simulator: $(call top_case,RUN,SIMULATOR_PARAMETERS)
 define top_case
-@mkdir -p $(RESULTS) $(BUILD)/top/$(3)
-@echo "top: $(3)"
-@rm -f $(BUILD)/top/$(3)/skipped
-@if ! $(PYTHON) dv/model/gen_case.py --build $(2) dv/tests/cases/$(1).yaml $(BUILD)/top/$(3) \
-     > $(BUILD)/top/$(3)/gen.log 2>&1; then echo fail > $@; \
-  elif [ -f $(BUILD)/top/$(3)/skipped ]; then echo skip > $@; \
-  elif ( $(call sim_run,dv/tb/files.f,ym_tb,$(BUILD)/top/$(3)/sim.log,$(call sim_random_state,ym_top) \
-         $(foreach p,$(4),-G $(p)) +case_dir=$(BUILD)/top/$(3) $$(cat $(BUILD)/top/$(3)/sim_args 2>/dev/null)) ) \
-       && grep -q "^PASS $(3)$$" $(BUILD)/top/$(3)/sim.log; then echo pass > $@; \
+@mkdir -p $(RESULTS)
+@echo "top: $(1)"
+@if [ "$$(cat $(BUILD)/top/$(1)/gen.status)" = skip ]; then echo skip > $@; \
+  elif [ "$$(cat $(BUILD)/top/$(1)/gen.status)" != ok ]; then echo fail > $@; \
+  elif ( $(call sim_run,dv/tb/files.f,ym_tb,$(BUILD)/top/$(1)/sim.log,$(call sim_random_state,ym_top) \
+         $(foreach p,$(2),-G $(p)) +case_dir=$(BUILD)/top/$(1) $$(cat $(BUILD)/top/$(1)/sim_args 2>/dev/null)) ) \
+       && grep -q "^PASS $(1)$$" $(BUILD)/top/$(1)/sim.log; then echo pass > $@; \
   else echo fail > $@; fi
 endef
 
-$(TOP_DEFAULT): $(RESULTS)/top-%: FORCE
-	$(call top_case,$*,default,$*,)
+$(TOP_DEFAULT): $(RESULTS)/top-%: $(BUILD)/top/%/gen.status FORCE
+	$(call top_case,$*,)
 
-$(TOP_ALLOUT): $(RESULTS)/top-allout-%: FORCE
-	$(call top_case,$*,allout,allout-$*,$(ALLOUT_PARAMS))
+$(TOP_ALLOUT): $(RESULTS)/top-allout-%: $(BUILD)/top/allout-%/gen.status FORCE
+	$(call top_case,allout-$*,$(ALLOUT_PARAMS))
 
-# Two cores against one at 12 fixed iterations, from the logs of both builds
+# Two cores against one at 12 fixed iterations, from the logs of both builds:
+# $(call perf_ratio,DEFAULT_LOG,ALLOUT_LOG)
+define perf_ratio
+@echo "perf: throughput_iter12, default build against the all-out build"
+@if $(PYTHON) dv/perf_ratio.py $(1) $(2) --max 0.55 --name throughput_iter12; \
+  then echo pass > $@; else echo fail > $@; fi
+endef
+
 test-top: $(RESULTS)/perf-throughput_iter12
 
 $(RESULTS)/perf-throughput_iter12: $(RESULTS)/top-throughput_iter12 $(RESULTS)/top-allout-throughput_iter12
-	@echo "perf: throughput_iter12, default build against the all-out build"
-	@if $(PYTHON) dv/perf_ratio.py $(BUILD)/top/throughput_iter12/sim.log \
-	     $(BUILD)/top/allout-throughput_iter12/sim.log --max 0.55 --name throughput_iter12; \
-	  then echo pass > $@; else echo fail > $@; fi
+	$(call perf_ratio,$(BUILD)/top/throughput_iter12/sim.log,$(BUILD)/top/allout-throughput_iter12/sim.log)
 
-# All-out cases in Verilator, on the all-out build of the coverage run
-VLT_CASES := smoke_bg1 harq_retx_ndi
-TOP_VLT := $(addprefix $(RESULTS)/vlt-allout-,$(VLT_CASES))
+# Every case in both builds in Verilator, each from the one run of that case in the coverage
+# build of make coverage (vlt-CASE and vlt-allout-CASE)
+VLT_DEFAULT := $(addprefix $(RESULTS)/vlt-,$(CASES))
+VLT_ALLOUT := $(addprefix $(RESULTS)/vlt-allout-,$(CASES))
 
 .PHONY: test-vlt
-test-vlt: $(TOP_VLT)
+test-vlt: $(VLT_DEFAULT) $(VLT_ALLOUT) $(RESULTS)/vlt-perf-throughput_iter12
 
-# The coverage run builds the same testbench, so both take the one build of this make
-$(RESULTS)/vlt-allout-build: $(COV_DIR)/obj-top-allout.status
-	@mkdir -p $(RESULTS)
-	@echo "vlt: all-out testbench $$(cat $<)"
-	@cp $< $@
+# Record the outcome of a coverage run as a test result
+define vlt_result
+@mkdir -p $(RESULTS)
+@case "$$(cat $<)" in pass|skip) cat $< > $@ ;; *) echo fail > $@ ;; esac
+endef
 
-$(TOP_VLT): $(RESULTS)/vlt-allout-%: $(RESULTS)/vlt-allout-build FORCE
-	@mkdir -p $(BUILD)/top/vlt-allout-$*
-	@echo "top: vlt-allout-$*"
-	@rm -f $(BUILD)/top/vlt-allout-$*/skipped
-	@dir=$(BUILD)/top/vlt-allout-$*; \
-	if [ "$$(cat $(RESULTS)/vlt-allout-build)" != pass ]; then echo fail > $@; \
-	elif ! $(PYTHON) dv/model/gen_case.py --build allout dv/tests/cases/$*.yaml $$dir > $$dir/gen.log 2>&1 \
-	     || [ -f $$dir/skipped ]; then echo fail > $@; \
-	elif timeout -k 30 $(COV_TIMEOUT) $(COV_DIR)/obj-top-allout/Vcov +case_dir=$$dir \
-	       $$(cat $$dir/sim_args 2>/dev/null) $(COV_RUN_FLAGS) +verilator+coverage+file+$$dir/coverage.dat \
-	       > $$dir/sim.log 2>&1 && grep -q "^PASS vlt-allout-$*$$" $$dir/sim.log; then echo pass > $@; \
-	else echo fail > $@; fi; \
-	tail -n 3 $$dir/sim.log 2>/dev/null; true
+$(VLT_DEFAULT): $(RESULTS)/vlt-%: $(COV_DIR)/runs/top-%.status
+	$(vlt_result)
+
+$(VLT_ALLOUT): $(RESULTS)/vlt-allout-%: $(COV_DIR)/runs-allout/top-%.status
+	$(vlt_result)
+
+$(RESULTS)/vlt-perf-throughput_iter12: $(RESULTS)/vlt-throughput_iter12 $(RESULTS)/vlt-allout-throughput_iter12
+	$(call perf_ratio,$(COV_DIR)/runs/top-throughput_iter12.log,$(COV_DIR)/runs-allout/top-throughput_iter12.log)
 
 test:
-	@$(MAKE) --no-print-directory $(SUBMAKE_JOBS) test-model test-unit test-top test-vlt
+	@$(MAKE) --no-print-directory $(SUBMAKE_JOBS) test-model test-unit test-top
 	@$(MAKE) --no-print-directory summary
 
 # Count results; a failure listed as a known issue does not fail the run
@@ -170,25 +204,6 @@ $(BUILD)/formal/%.result: FORCE
 	    echo "formal: $* PASS"; echo pass > $@; \
 	  else echo "formal: $* FAIL"; tail -n 5 $(BUILD)/formal/$*.log; echo fail > $@; fi
 
-# Checks run by continuous integration. Every part runs in one make, whose job server
-# shares the cores among the jobs of all parts, and runs to its end. The jobs that take
-# longest are listed first, so that the short ones fill the cores at the end.
-CI_FIRST = $(COV_DIR)/obj-top.status $(COV_DIR)/obj-top-allout.status \
-  $(filter %/ym_harq_bursts.result,$(FORMAL_RESULTS)) test-model $(filter $(CI_SLOW_RUNS),$(TOP_DEFAULT) $(TOP_ALLOUT))
-CI_PARTS = $(CI_FIRST) mutants formal coverage test-top test-unit test-vlt lint elab
-
-# Top-level runs that take longest
-CI_SLOW_RUNS := $(addprefix $(RESULTS)/,top-budget_overload_one_block top-throughput_iter12 \
-  top-cores_mixed_traffic top-allout-throughput_iter12)
-
-.PHONY: ci ci-parts
-ci:
-	@echo "ci: lint, elab, formal, mutants, coverage and test on $(JOBS) job slots"
-	@$(MAKE) --no-print-directory -j$(JOBS) -k ci-parts; status=$$?; \
-	  $(MAKE) --no-print-directory summary || status=1; exit $$status
-
-ci-parts: $(CI_PARTS)
-
 # Protocol models of the HARQ buffer, run outside continuous integration
 .PHONY: model
 model:
@@ -201,25 +216,34 @@ model:
 	  tail -n 3 $(BUILD)/model/$$m.log; grep -q "No error found" $(BUILD)/model/$$m.log || exit 1; \
 	done
 
-# Planted one-line faults, each a job of its own against its own test. The outcomes of an
-# earlier run are cleared first, so that the report reads this run's alone.
+# Planted one-line faults, each a job of its own against its own test. The copy of each
+# mutant takes the vectors or the case folder of its test from this build. The report
+# reads the outcomes that these jobs recorded.
 MUTANT_DIR := $(BUILD)/mutants
 MUTANT_IDS := $(shell awk -F'\t' 'NR > 1 && NF {print $$1}' dv/mutants/mutants.tsv 2>/dev/null)
+MUTANT_TESTS := $(sort $(shell awk -F'\t' 'NR > 1 && NF {print $$7}' dv/mutants/mutants.tsv 2>/dev/null))
+MUTANT_CASES := $(addprefix $(RESULTS)/,$(filter top-%,$(MUTANT_TESTS)))
 MUTANT_OUTCOMES := $(patsubst %,$(MUTANT_DIR)/%.outcome,$(MUTANT_IDS))
+MUTANT_INPUTS := $(UNIT_VECTORS) $(patsubst $(RESULTS)/top-%,$(BUILD)/top/%/gen.status,$(MUTANT_CASES))
 
-.PHONY: mutants mutants-run mutants-clear
-mutants:
-	@$(MAKE) --no-print-directory -k $(SUBMAKE_JOBS) mutants-run; status=$$?; \
-	  $(PYTHON) dv/mutants/run.py --build $(MUTANT_DIR) --report || status=1; exit $$status
+.PHONY: mutants mutants-run
+mutants: $(MUTANT_OUTCOMES)
+	@$(PYTHON) dv/mutants/run.py --build $(MUTANT_DIR) --report
 
 mutants-run: $(MUTANT_OUTCOMES)
 
-mutants-clear:
-	@mkdir -p $(MUTANT_DIR)
-	@rm -f $(MUTANT_DIR)/*.outcome
+$(MUTANT_OUTCOMES): $(MUTANT_DIR)/%.outcome: $(MUTANT_INPUTS) FORCE
+	@$(PYTHON) dv/mutants/run.py --build $(MUTANT_DIR) --inputs $(BUILD) --one $*
 
-$(MUTANT_OUTCOMES): $(MUTANT_DIR)/%.outcome: mutants-clear
-	@$(PYTHON) dv/mutants/run.py --build $(MUTANT_DIR) --one $*
+# Sequence operators of the RTL and the top-level testbench. The top-level cases of make ci
+# run in Verilator alone, which accepts or, within and [->N] in a property without checking
+# them, so that a property using them would pass unchecked.
+.PHONY: sequence-check
+sequence-check:
+	@awk '{ text = $$0; sub(/\/\/.*/, "", text); gsub(/"[^"]*"/, "", text); gsub(/\/\*[^*]*\*\//, "", text); \
+	  if (text ~ /\[->|(^|[^A-Za-z0-9_$$])(or|within)([^A-Za-z0-9_$$]|$$)/) { print "sequence-check: " FILENAME ":" FNR ": " $$0; found++ } } \
+	  END { print "sequence-check: " (found + 0) " uses of or, within or [->N]"; exit found > 0 }' \
+	  $$(find rtl dv/tb -name '*.sv' -o -name '*.svh' | sort)
 
 # Source formatting of the RTL, testbenches and proofs; fails on any file the formatter would change
 VERIBLE_FLAGS := rtl/verible.flags
@@ -233,3 +257,21 @@ format-check:
 	done; \
 	echo "format-check: $$((total-fail)) passed, $$fail failed"; \
 	[ $$fail -eq 0 ]
+
+# Checks run by continuous integration. Every part runs in one make, whose job server
+# shares the cores among the jobs of all parts, and runs to its end. The jobs that take
+# longest are listed first, so that the short ones fill the cores at the end. The top-level
+# cases run once per build, in the coverage build, and the simulator runs the unit
+# testbenches, the mutants and, unchanged, the top-level cases that a mutant is run against.
+CI_FIRST = $(COV_DIR)/obj-top.status $(COV_DIR)/obj-top-allout.status \
+  $(filter %/ym_front_order.result %/ym_harq_bursts.result,$(FORMAL_RESULTS)) \
+  $(addprefix $(RESULTS)/unit-,ym_dec_dual ym_dec) test-model
+CI_PARTS = $(CI_FIRST) mutants formal test-vlt coverage $(MUTANT_CASES) test-unit lint elab
+
+.PHONY: ci ci-parts
+ci:
+	@echo "ci: lint, elab, formal, mutants, coverage and test on $(JOBS) job slots"
+	@$(MAKE) --no-print-directory -j$(JOBS) -k ci-parts; status=$$?; \
+	  $(MAKE) --no-print-directory summary || status=1; exit $$status
+
+ci-parts: $(CI_PARTS)

@@ -2,17 +2,16 @@
 
 COV_MK := $(lastword $(MAKEFILE_LIST))
 
-BUILD ?= build
-PYTHON ?= python3
-JOBS ?= $(shell nproc)
-
 # A sub-make joins the job server of a parallel make, or starts one of JOBS slots
 SUBMAKE_JOBS = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j$(JOBS))
 
 COV_DIR := $(BUILD)/coverage
 COV_MIN ?= 90
 COV_TIMEOUT ?= 900
+COV_SEED ?= 1
+COV_GROUPS ?= 4
 COV_UNITS ?= ym_front_small ym_harq
+COV_CASES ?= $(CASES)
 COV_MAIN := dv/coverage_main.cpp
 COV_REPORT := dv/coverage_report.py
 COV_WAIVERS := dv/coverage_waivers.txt
@@ -20,28 +19,30 @@ COV_TESTPLAN := doc/testplan.rst
 
 # Testbench options as for the simulator, with coverage and a main that keeps
 # the coverage of failing runs. The C++ is built at -O1, which compiles several
-# times faster than the default and still runs every case in seconds.
+# times faster than the default and still runs every case in seconds. The
+# output goes into a fixed number of files, so that the build does the same
+# work on any number of cores.
 COV_VERILATOR_FLAGS := --cc --exe --timing --assert --timescale 1ns/1ps \
   -Wno-fatal -Wno-lint -Wno-style --coverage-line --coverage-user \
-  --prefix Vcov -j $(JOBS)
+  --x-initial unique --prefix Vcov -j $(JOBS) --output-groups $(COV_GROUPS)
 COV_CXX_FLAGS := OPT_FAST=-O1
 COV_RUN_FLAGS := +verilator+error+limit+1000
-COV_MODEL := dv/model/gen_case.py $(wildcard dv/model/ym_model/*.py)
+
+# Top-level runs start from a random value of every variable that has no initializer
+COV_TOP_FLAGS := $(COV_RUN_FLAGS) +verilator+rand+reset+2 +verilator+seed+$(COV_SEED)
+
+COV_TOP_RUNS := $(patsubst %,$(COV_DIR)/runs/top-%.status,$(COV_CASES))
+COV_ALLOUT_RUNS := $(patsubst %,$(COV_DIR)/runs-allout/top-%.status,$(COV_CASES))
+COV_UNIT_RUNS := $(patsubst %,$(COV_DIR)/runs/unit-%.status,$(COV_UNITS))
 
 .PHONY: coverage coverage-runs
 
-# Build, run, merge and report both builds. The unit testbenches count
-# towards the default build only.
-coverage: $(COV_DIR)/obj-top.status $(COV_DIR)/obj-top-allout.status
-	@rm -rf $(COV_DIR)/runs $(COV_DIR)/runs-allout $(COV_DIR)/annotated $(COV_DIR)/annotated-allout
-	@mkdir -p $(COV_DIR)/runs $(COV_DIR)/runs-allout $(COV_DIR)/top $(COV_DIR)/top-allout $(COV_DIR)/unit
-	@$(PYTHON) $(COV_REPORT) cases dv/tests/cases > $(COV_DIR)/cases.txt
-	@$(PYTHON) $(COV_REPORT) cases --build allout dv/tests/cases > $(COV_DIR)/cases-allout.txt
-	@echo "coverage: default build, $$(wc -l < $(COV_DIR)/cases.txt) top-level cases and unit testbenches $(COV_UNITS)"
-	@echo "coverage: all-out build ($(ALLOUT_PARAMS)), $$(wc -l < $(COV_DIR)/cases-allout.txt) top-level cases"
-	@$(MAKE) --no-print-directory -f $(COV_MK) $(SUBMAKE_JOBS) BUILD=$(BUILD) PYTHON=$(PYTHON) \
-	  ALLOUT_PARAMS="$(ALLOUT_PARAMS)" COV_CASES="$$(cat $(COV_DIR)/cases.txt)" \
-	  COV_ALLOUT_CASES="$$(cat $(COV_DIR)/cases-allout.txt)" coverage-runs
+# Merge and report both builds. The unit testbenches count towards the default
+# build only.
+coverage: coverage-runs
+	@echo "coverage: default build, $(words $(COV_TOP_RUNS)) top-level cases and unit testbenches $(COV_UNITS)"
+	@echo "coverage: all-out build ($(ALLOUT_PARAMS)), $(words $(COV_ALLOUT_RUNS)) top-level cases"
+	@rm -rf $(COV_DIR)/annotated $(COV_DIR)/annotated-allout
 	@for build in default allout; do \
 	  suffix=$$( [ $$build = default ] || echo -$$build ); \
 	  echo "coverage: merging $$(ls $(COV_DIR)/runs$$suffix/*.dat | wc -l) coverage files of the $$build build"; \
@@ -54,9 +55,7 @@ coverage: $(COV_DIR)/obj-top.status $(COV_DIR)/obj-top-allout.status
 	  --waivers $(COV_WAIVERS) --testplan $(COV_TESTPLAN) --out $(COV_DIR) \
 	  --runs default=$(COV_DIR)/runs --runs allout=$(COV_DIR)/runs-allout --min $(COV_MIN)
 
-coverage-runs: $(patsubst %,$(COV_DIR)/runs/unit-%.status,$(COV_UNITS)) \
-               $(patsubst %,$(COV_DIR)/runs/top-%.status,$(COV_CASES)) \
-               $(patsubst %,$(COV_DIR)/runs-allout/top-%.status,$(COV_ALLOUT_CASES))
+coverage-runs: $(COV_UNIT_RUNS) $(COV_TOP_RUNS) $(COV_ALLOUT_RUNS)
 
 # Verilate a testbench; Vcov__ver.d lists its sources for the next run, and the
 # touch marks the build current when Verilator found its output unchanged
@@ -91,16 +90,16 @@ $(COV_DIR)/obj-unit-%/Vcov.mk: $(COV_MAIN) dv/unit/%/files.f $(COV_MK)
 
 -include $(wildcard $(COV_DIR)/obj-*/Vcov__ver.d)
 
-# Build a top-level testbench in its own make, and record whether it built. The coverage
-# run and the Verilator cases of make test need the same builds, and one make that runs
-# both builds each of them once, ahead of the runs.
+# Build a testbench in its own make, and record whether it built, so that its
+# runs record a failure instead of being left out. Every run of a testbench
+# waits for its one build.
 $(COV_DIR)/obj-%.status: FORCE
 	@mkdir -p $(COV_DIR)
 	@if $(MAKE) --no-print-directory $(SUBMAKE_JOBS) $(COV_DIR)/obj-$*/Vcov; then echo pass > $@; \
 	  else echo fail > $@; fi
 
-# Keep builds and generated cases for the next run
-.PRECIOUS: $(COV_DIR)/obj-unit-%/Vcov.mk $(COV_DIR)/obj-%/Vcov $(COV_DIR)/top/%.gen $(COV_DIR)/top-allout/%.gen
+# Keep builds for the next run
+.PRECIOUS: $(COV_DIR)/obj-%/Vcov.mk $(COV_DIR)/obj-%/Vcov
 
 # Compile the C++ inside the job slots of this make
 $(COV_DIR)/obj-%/Vcov: $(COV_DIR)/obj-%/Vcov.mk
@@ -108,60 +107,54 @@ $(COV_DIR)/obj-%/Vcov: $(COV_DIR)/obj-%/Vcov.mk
 	+@$(MAKE) --no-print-directory -C $(@D) -f Vcov.mk $(COV_CXX_FLAGS) Vcov \
 	  > $(COV_DIR)/obj-$*.make.log 2>&1 || { tail -n 30 $(COV_DIR)/obj-$*.make.log; exit 1; }
 
-# Generate a case from the reference model; a failure is recorded for the run.
-# A case whose builds key leaves the build out is a failure too, because the
-# case list already holds only the cases of that build.
-# $(call cov_gen,CASE_FILE,OUTPUT_DIR,BUILD_NAME)
-define cov_gen
-@rm -rf $(2)
-@mkdir -p $(2)
-@if $(PYTHON) dv/model/gen_case.py --build $(3) $(1) $(2) > $(2).gen.log 2>&1 && [ ! -f $(2)/skipped ]; \
-  then echo ok > $@; else echo fail > $@; fi
-endef
-
-$(COV_DIR)/top/%.gen: dv/tests/cases/%.yaml $(COV_MODEL)
-	$(call cov_gen,$<,$(COV_DIR)/top/$*,default)
-
-$(COV_DIR)/top-allout/%.gen: dv/tests/cases/%.yaml $(COV_MODEL)
-	$(call cov_gen,$<,$(COV_DIR)/top-allout/$*,allout)
-
-# Run one case; its coverage counts whatever the result
-# $(call cov_top_run,CASE,OBJ_DIR,CASE_DIR,RUN_DIR,LABEL)
+# Run one case from the folder that make test generates for it; its coverage counts
+# whatever the result. A case that its builds key leaves out of the build is skipped.
+# $(call cov_top_run,CASE,RUN,OBJ_DIR,RUN_DIR,LABEL)
 define cov_top_run
 @mkdir -p $(4)
-@if [ "$$(cat $(3).gen)" != ok ]; then \
-  rm -f $(3).gen; echo "fail (case generation)" > $@; \
-  echo "coverage: $(5) $(1) FAIL (case generation, see $(3).gen.log)"; exit 0; fi; \
-timeout -k 30 $(COV_TIMEOUT) $(2)/Vcov +case_dir=$(3) \
-  $$(cat $(3)/sim_args 2>/dev/null) $(COV_RUN_FLAGS) \
-  +verilator+coverage+file+$(4)/top-$(1).dat > $(4)/top-$(1).log 2>&1; \
-rc=$$?; \
-if [ $$rc -eq 0 ] && grep -q "^PASS $(1)$$" $(4)/top-$(1).log; then result=pass; \
-elif [ $$rc -eq 124 ]; then result="fail (time-out)"; else result=fail; fi; \
-[ -f $(4)/top-$(1).dat ] || result="$$result (no coverage file)"; \
+@rm -f $(4)/top-$(1).dat
+@if [ "$$(cat $(BUILD)/top/$(2)/gen.status)" = skip ]; then echo skip > $@; exit 0; fi; \
+if [ "$$(cat $(3).status)" != pass ]; then result="fail (build)"; \
+elif [ "$$(cat $(BUILD)/top/$(2)/gen.status)" != ok ]; then result="fail (case generation)"; \
+else \
+  timeout -k 30 $(COV_TIMEOUT) $(3)/Vcov +case_dir=$(BUILD)/top/$(2) \
+    $$(cat $(BUILD)/top/$(2)/sim_args 2>/dev/null) $(COV_TOP_FLAGS) \
+    +verilator+coverage+file+$(4)/top-$(1).dat > $(4)/top-$(1).log 2>&1; \
+  rc=$$?; \
+  if [ $$rc -eq 0 ] && grep -q "^PASS $(2)$$" $(4)/top-$(1).log; then result=pass; \
+  elif [ $$rc -eq 124 ]; then result="fail (time-out)"; else result=fail; fi; \
+  [ -f $(4)/top-$(1).dat ] || result="$$result (no coverage file)"; \
+fi; \
 echo "$$result" > $@; echo "coverage: $(5) $(1) $$result"
 endef
 
-$(COV_DIR)/runs/top-%.status: $(COV_DIR)/obj-top/Vcov $(COV_DIR)/top/%.gen
-	$(call cov_top_run,$*,$(COV_DIR)/obj-top,$(COV_DIR)/top/$*,$(COV_DIR)/runs,top)
+$(COV_TOP_RUNS): $(COV_DIR)/runs/top-%.status: $(COV_DIR)/obj-top.status $(BUILD)/top/%/gen.status
+	$(call cov_top_run,$*,$*,$(COV_DIR)/obj-top,$(COV_DIR)/runs,top)
 
-$(COV_DIR)/runs-allout/top-%.status: $(COV_DIR)/obj-top-allout/Vcov $(COV_DIR)/top-allout/%.gen
-	$(call cov_top_run,$*,$(COV_DIR)/obj-top-allout,$(COV_DIR)/top-allout/$*,$(COV_DIR)/runs-allout,top-allout)
+$(COV_ALLOUT_RUNS): $(COV_DIR)/runs-allout/top-%.status: $(COV_DIR)/obj-top-allout.status \
+                                                         $(BUILD)/top/allout-%/gen.status
+	$(call cov_top_run,$*,allout-$*,$(COV_DIR)/obj-top-allout,$(COV_DIR)/runs-allout,top-allout)
 
-# Run one unit testbench, after its vectors where it has a generator
-$(COV_DIR)/runs/unit-%.status: $(COV_DIR)/obj-unit-%/Vcov
+# Run one unit testbench, on the vectors of make test where it has a generator
+$(addprefix $(COV_DIR)/runs/unit-,$(addsuffix .status,$(filter $(UNIT_GEN),$(COV_UNITS)))): \
+  $(COV_DIR)/runs/unit-%.status: $(BUILD)/unit/%/vectors.status
+
+$(COV_DIR)/runs/unit-%.status: $(COV_DIR)/obj-unit-%.status
 	@rm -rf $(COV_DIR)/unit/$*
 	@mkdir -p $(COV_DIR)/unit/$* $(COV_DIR)/runs
-	@if [ -f dv/unit/$*/gen_vectors.py ] && \
-	  ! $(PYTHON) dv/unit/$*/gen_vectors.py $(COV_DIR)/unit/$* > $(COV_DIR)/unit/$*/gen.log 2>&1; then \
-	  echo "fail (vector generation)" > $@; echo "coverage: unit $* FAIL (vector generation)"; exit 0; fi; \
-	timeout -k 30 $(COV_TIMEOUT) $(COV_DIR)/obj-unit-$*/Vcov +vec_dir=$(COV_DIR)/unit/$* \
-	  +scratch=$(COV_DIR)/unit/$* $(COV_RUN_FLAGS) \
-	  +verilator+coverage+file+$(COV_DIR)/runs/unit-$*.dat > $(COV_DIR)/runs/unit-$*.log 2>&1; \
-	rc=$$?; \
-	if [ $$rc -eq 0 ] && grep -q "PASS $*" $(COV_DIR)/runs/unit-$*.log; then result=pass; \
-	elif [ $$rc -eq 124 ]; then result="fail (time-out)"; else result=fail; fi; \
-	[ -f $(COV_DIR)/runs/unit-$*.dat ] || result="$$result (no coverage file)"; \
+	@rm -f $(COV_DIR)/runs/unit-$*.dat
+	@if [ "$$(cat $<)" != pass ]; then result="fail (build)"; \
+	elif [ -f dv/unit/$*/gen_vectors.py ] && [ "$$(cat $(BUILD)/unit/$*/vectors.status)" != ok ]; then \
+	  result="fail (vector generation)"; \
+	else \
+	  timeout -k 30 $(COV_TIMEOUT) $(COV_DIR)/obj-unit-$*/Vcov +vec_dir=$(BUILD)/unit/$*/vectors \
+	    +scratch=$(COV_DIR)/unit/$* $(COV_RUN_FLAGS) \
+	    +verilator+coverage+file+$(COV_DIR)/runs/unit-$*.dat > $(COV_DIR)/runs/unit-$*.log 2>&1; \
+	  rc=$$?; \
+	  if [ $$rc -eq 0 ] && grep -q "PASS $*" $(COV_DIR)/runs/unit-$*.log; then result=pass; \
+	  elif [ $$rc -eq 124 ]; then result="fail (time-out)"; else result=fail; fi; \
+	  [ -f $(COV_DIR)/runs/unit-$*.dat ] || result="$$result (no coverage file)"; \
+	fi; \
 	echo "$$result" > $@; echo "coverage: unit $* $$result"
 
 FORCE:

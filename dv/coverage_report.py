@@ -8,29 +8,10 @@ import os
 import re
 import sys
 
-import yaml
-
 RTL_PREFIX = "rtl/"
 RETURN = re.compile(r"\breturn\b")
 EXCLUDED_PREFIXES = ("rtl/lib/macros/",)
 KINDS = ("line", "branch", "all")
-
-
-def top_cases(case_dir, build="default"):
-    """Names of the top-level cases without a long: 1 key that run in the given build."""
-    names = []
-    for entry in sorted(os.listdir(case_dir)):
-        if not entry.endswith(".yaml"):
-            continue
-        with open(os.path.join(case_dir, entry)) as handle:
-            spec = yaml.safe_load(handle) or {}
-        config = spec.get("config") or {}
-        if str(spec.get("long", 0)) == "1" or str(config.get("long", 0)) == "1":
-            continue
-        if build not in (spec.get("builds") or [build]):
-            continue
-        names.append(entry[: -len(".yaml")])
-    return names
 
 
 def parse_lines(text):
@@ -418,7 +399,10 @@ def run_table(status_dir):
     for entry in sorted(os.listdir(status_dir)):
         if entry.endswith(".status"):
             with open(os.path.join(status_dir, entry)) as handle:
-                rows.append((entry[: -len(".status")], handle.read().strip()))
+                status = handle.read().strip()
+            # A case that its builds key leaves out of this build did not run
+            if status != "skip":
+                rows.append((entry[: -len(".status")], status))
     return rows
 
 
@@ -439,9 +423,6 @@ def named_paths(values, origin):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     sub = parser.add_subparsers(dest="command", required=True)
-    cases = sub.add_parser("cases", help="list the top-level cases of a build without long: 1")
-    cases.add_argument("case_dir")
-    cases.add_argument("--build", default="default")
     report = sub.add_parser("report", help="summarize the merged coverage file of each build")
     report.add_argument("dat", nargs="+", help="BUILD=FILE, or FILE for the default build")
     report.add_argument("--waivers", default="dv/coverage_waivers.txt")
@@ -451,10 +432,6 @@ def main():
     report.add_argument("--min", type=float, default=90.0)
     report.add_argument("--testplan", default="doc/testplan.rst")
     args = parser.parse_args()
-
-    if args.command == "cases":
-        print("\n".join(top_cases(args.case_dir, args.build)))
-        return 0
 
     try:
         builds = named_paths(args.dat, "coverage file")

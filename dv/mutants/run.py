@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import os
 import shutil
 import subprocess
 import sys
@@ -17,7 +18,34 @@ def load_table(path):
     return [dict(zip(header, line.split("\t"))) for line in lines[1:] if line.strip()]
 
 
-def run_one(row, build, proof=None):
+def share_inputs(test, inputs, work):
+    """Link the generated inputs of a test from another build into the copy's build.
+
+    The links keep the time of each file and the copy keeps the time of its sources, so
+    that the copy's make finds the inputs up to date. A run writes its log beside the
+    case files, so the log is left out and each copy writes its own.
+    """
+    if test.startswith("unit-"):
+        unit = test[len("unit-"):]
+        pairs = [(f"unit/{unit}/vectors", True), (f"unit/{unit}/vectors.status", False)]
+    elif test.startswith("top-"):
+        pairs = [(f"top/{test[len('top-'):]}", True)]
+    else:
+        return
+    for name, is_dir in pairs:
+        source = inputs / name
+        if not source.exists():
+            return
+    for name, is_dir in pairs:
+        source, target = inputs / name, work / "build" / name
+        target.parent.mkdir(parents=True, exist_ok=True)
+        if is_dir:
+            shutil.copytree(source, target, copy_function=os.link, ignore=shutil.ignore_patterns("sim.log"))
+        else:
+            os.link(source, target)
+
+
+def run_one(row, build, proof=None, inputs=None):
     work = build / row["id"]
     if work.exists():
         shutil.rmtree(work)
@@ -43,10 +71,14 @@ def run_one(row, build, proof=None):
     if proof:
         return prove(work, proof)
 
+    if inputs:
+        share_inputs(row["test"], inputs, work)
+
     # Name the copy's own build folder, because a BUILD given to the make above reaches
-    # this one through MAKEFLAGS
+    # this one through MAKEFLAGS. The first error ends the test, which is then failed.
     result = work / "build" / "results" / row["test"]
-    subprocess.run(["make", "--no-print-directory", "BUILD=build", f"build/results/{row['test']}"],
+    subprocess.run(["make", "--no-print-directory", "BUILD=build", "SIM_STOP_AT_ERROR=1",
+                    f"build/results/{row['test']}"],
                    cwd=work, capture_output=True, text=True, timeout=1800)
     if not result.exists():
         return "no result"
@@ -83,11 +115,11 @@ def describe(row, outcome):
             f"[{row['test']}]: {outcome}")
 
 
-def run_alone(row, build, proof=None):
+def run_alone(row, build, proof=None, inputs=None):
     """Run one mutant and keep its outcome beside its copy, for a later report."""
     record = build / f"{row['id']}.outcome"
     record.unlink(missing_ok=True)
-    outcome = run_one(row, build, proof)
+    outcome = run_one(row, build, proof, inputs)
     record.write_text(outcome + "\n")
     print(describe(row, outcome), flush=True)
 
@@ -101,6 +133,8 @@ def main():
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--one", metavar="ID", help="run this mutant alone and record its outcome")
+    parser.add_argument("--inputs", type=Path, metavar="BUILD",
+                        help="build whose generated vectors and case folders the copies take")
     parser.add_argument("--report", action="store_true",
                         help="report the recorded outcomes of every mutant instead of running them")
     parser.add_argument("ids", nargs="*")
@@ -127,7 +161,7 @@ def main():
     build = Path(args.build)
     build.mkdir(parents=True, exist_ok=True)
     if args.one:
-        run_alone(rows[0], build, proofs.get(rows[0]["id"]))
+        run_alone(rows[0], build, proofs.get(rows[0]["id"]), args.inputs)
         return 0
 
     outcomes = {}
