@@ -37,20 +37,24 @@ COV_UNIT_RUNS := $(patsubst %,$(COV_DIR)/runs/unit-%.status,$(COV_UNITS))
 
 .PHONY: coverage coverage-runs
 
-# Merge and report both builds. The unit testbenches count towards the default
-# build only.
+# Merge the coverage files of one build and annotate the sources:
+# $(call cov_merge,BUILD_NAME,SUFFIX,FILES)
+define cov_merge
+echo "coverage: merging $(words $(3)) coverage files of the $(1) build"; \
+rm -rf $(COV_DIR)/annotated$(2); \
+verilator_coverage -write $(COV_DIR)/merged$(2).dat $(3) || exit 1; \
+verilator_coverage --annotate $(COV_DIR)/annotated$(2) --annotate-min 1 $(COV_DIR)/merged$(2).dat \
+  > $(COV_DIR)/annotate$(2).log 2>&1 || { cat $(COV_DIR)/annotate$(2).log; exit 1; }; \
+echo "coverage: annotated sources in $(COV_DIR)/annotated$(2)"
+endef
+
+# Merge and report both builds, from the coverage files of these runs alone. The unit
+# testbenches count towards the default build only.
 coverage: coverage-runs
 	@echo "coverage: default build, $(words $(COV_TOP_RUNS)) top-level cases and unit testbenches $(COV_UNITS)"
 	@echo "coverage: all-out build ($(ALLOUT_PARAMS)), $(words $(COV_ALLOUT_RUNS)) top-level cases"
-	@rm -rf $(COV_DIR)/annotated $(COV_DIR)/annotated-allout
-	@for build in default allout; do \
-	  suffix=$$( [ $$build = default ] || echo -$$build ); \
-	  echo "coverage: merging $$(ls $(COV_DIR)/runs$$suffix/*.dat | wc -l) coverage files of the $$build build"; \
-	  verilator_coverage -write $(COV_DIR)/merged$$suffix.dat $(COV_DIR)/runs$$suffix/*.dat || exit 1; \
-	  verilator_coverage --annotate $(COV_DIR)/annotated$$suffix --annotate-min 1 $(COV_DIR)/merged$$suffix.dat \
-	    > $(COV_DIR)/annotate$$suffix.log 2>&1 || { cat $(COV_DIR)/annotate$$suffix.log; exit 1; }; \
-	  echo "coverage: annotated sources in $(COV_DIR)/annotated$$suffix"; \
-	done
+	@$(call cov_merge,default,,$(wildcard $(patsubst %.status,%.dat,$(COV_UNIT_RUNS) $(COV_TOP_RUNS))))
+	@$(call cov_merge,allout,-allout,$(wildcard $(patsubst %.status,%.dat,$(COV_ALLOUT_RUNS))))
 	@$(PYTHON) $(COV_REPORT) report default=$(COV_DIR)/merged.dat allout=$(COV_DIR)/merged-allout.dat \
 	  --waivers $(COV_WAIVERS) --testplan $(COV_TESTPLAN) --out $(COV_DIR) \
 	  --runs default=$(COV_DIR)/runs --runs allout=$(COV_DIR)/runs-allout --min $(COV_MIN)
