@@ -179,9 +179,9 @@ synthesis, layout, simulation and equivalence tools are in `tools/` (see
 | Soft-buffer fill and drain, E 9600 | about 310 cycles per block (budget) | 325 | `make test` (`unit-ym_ingress`) |
 | Error rate against double-precision layered BP at BLER 10%, BG1 Zc 384 rate 0.50, normalized min-sum (the mode for BG1) | at most 0.3 dB | 0.255 dB (offset 2: 0.185 dB) | `make bler` |
 | Error rate, BG2 Zc 64 rate 0.32, offset min-sum 2 (the mode for low-rate BG2) | at most 0.3 dB | 0.254 dB (normalized: 0.317 dB, a miss) | `make bler` |
-| Full-size synthesis, every unit at `Z_MAX` 384, worst setup slack at the slow corner | not negative | +24.5 ps to +1,218.6 ps, every unit met (the whole ym_dec +80.8); the encoder's units +29.9 ps (ym_enc_front), +539.3 (ym_enc_in), +24.5 (ym_enc_core, with its circulant table kept apart for the equivalence proof; +533.7 flattened), +889.4 (ym_enc_rm), +1,082.8 (ym_enc_out), the arbiters +1,048.9 (read) and +1,218.6 (write, five sources), and the changed ym_out +745.0, ym_soft +603.8, ym_front +441.8, ym_harq +271.3 | `make synth` |
-| Layout at `Z_MAX` 96: routed, no DRC, no negative setup (WC) or hold (BC) slack, equivalent | every block | every block passes; the new ym_enc_front (+821.0 / +17.2 ps), ym_enc_in, ym_enc_core (+1,076.8 / +17.4 ps, proved with its circulant table as a black box and the table checked at every address), ym_enc_rm, ym_enc_out and ym_host_rd_arb and the changed ym_out, ym_soft, ym_host_wr_arb, ym_front (+1,054.9 / +18.6 ps), ym_harq and ym_sched laid out again and pass, ym_front and ym_enc_front last after their completion writers came to share the ring write (`syn/README.rst`) | `make pnr PNR_BLOCKS=<block>` |
-| Timing report of the whole two-core `Z_MAX` 96 netlist with the encoder (synthesis, with the fan-outs that synthesis leaves to layout) | no negative path | +111.8 ps (estimate +2 ps), worst path in the column generator of ym_enc_core | `make resetx` (builds the netlist) |
+| Full-size synthesis, every unit at `Z_MAX` 384, worst setup slack at the slow corner | not negative | +24.5 ps to +1,218.6 ps, every unit met (the whole ym_dec +80.8); the encoder's units +29.9 ps (ym_enc_front), +539.3 (ym_enc_in), +24.5 (ym_enc_core, with its circulant table kept apart for the equivalence proof; +533.7 flattened), +888.8 (ym_enc_rm), +1,082.8 (ym_enc_out), the arbiters +1,048.9 (read) and +1,218.6 (write, five sources), the changed ym_out +745.0, ym_front +441.8 and ym_harq +271.3, and ym_rrec +406.5 and ym_soft +442.3 on the shared rate-matching modules | `make synth` |
+| Layout at `Z_MAX` 96: routed, no DRC, no negative setup (WC) or hold (BC) slack, equivalent | every block | every block passes; the new ym_enc_front (+821.0 / +17.2 ps), ym_enc_in, ym_enc_core (+1,076.8 / +17.4 ps, proved with its circulant table as a black box and the table checked at every address), ym_enc_rm, ym_enc_out and ym_host_rd_arb and the changed ym_out, ym_soft, ym_host_wr_arb, ym_front (+1,054.9 / +18.6 ps), ym_harq and ym_sched laid out again and pass, ym_front and ym_enc_front last after their completion writers came to share the ring write, and ym_rrec (+878.6 / +20.0 ps), ym_soft (+524.9 / +12.5 ps) and ym_enc_rm (+1,165.1 / +15.3 ps) last on the shared rate-matching modules (`syn/README.rst`) | `make pnr PNR_BLOCKS=<block>` |
+| Timing report of the whole two-core `Z_MAX` 96 netlist with the encoder (synthesis, with the fan-outs that synthesis leaves to layout) | no negative path | +162.0 ps (estimate +7 ps), worst path in the stream alignment of ym_ingress | `make resetx` (builds the netlist) |
 | Reset of the two-core `Z_MAX` 96 netlist with the encoder from X: every valid, ready, last and interrupt output known | pass | pass | `make resetx` |
 | `enc_smoke` and `smoke_bg1` on the two-core `Z_MAX` 96 netlist with the encoder, from a random start state, and from X | pass | `enc_smoke` passes from a random start state on the present netlist; `smoke_bg1` from a random start state and from X and `enc_smoke` from X passed on the netlist before the completion writers came to share the ring write, and were not repeated | `make gls GLS_CASE=enc_smoke`, `make gls`, `make gls GLS_START=x` |
 
