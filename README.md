@@ -183,7 +183,7 @@ synthesis, layout, simulation and equivalence tools are in `tools/` (see
 | Layout at `Z_MAX` 96: routed, no DRC, no negative setup (WC) or hold (BC) slack, equivalent | every block | every block passes; the new ym_enc_front (+821.0 / +17.2 ps), ym_enc_in, ym_enc_core (+1,076.8 / +17.4 ps, proved with its circulant table as a black box and the table checked at every address), ym_enc_rm, ym_enc_out and ym_host_rd_arb and the changed ym_out, ym_soft, ym_host_wr_arb, ym_front (+1,054.9 / +18.6 ps), ym_harq and ym_sched laid out again and pass, ym_front and ym_enc_front last after their completion writers came to share the ring write, and ym_rrec (+878.6 / +20.0 ps), ym_soft (+524.9 / +12.5 ps) and ym_enc_rm (+1,165.1 / +15.3 ps) last on the shared rate-matching modules (`syn/README.rst`) | `make pnr PNR_BLOCKS=<block>` |
 | Timing report of the whole two-core `Z_MAX` 96 netlist with the encoder (synthesis, with the fan-outs that synthesis leaves to layout) | no negative path | +162.0 ps (estimate +7 ps), worst path in the stream alignment of ym_ingress | `make resetx` (builds the netlist) |
 | Reset of the two-core `Z_MAX` 96 netlist with the encoder from X: every valid, ready, last and interrupt output known | pass | pass | `make resetx` |
-| `enc_smoke` and `smoke_bg1` on the two-core `Z_MAX` 96 netlist with the encoder, from a random start state, and from X | pass | `enc_smoke` passes from a random start state on the present netlist; `smoke_bg1` from a random start state and from X and `enc_smoke` from X passed on the netlist before the completion writers came to share the ring write, and were not repeated | `make gls GLS_CASE=enc_smoke`, `make gls`, `make gls GLS_START=x` |
+| `enc_smoke` and `smoke_bg1` on the two-core `Z_MAX` 96 netlist with the encoder, from a random start state, and from X | pass | `enc_smoke` and `smoke_bg1` pass from a random start state on the present netlist; both from X passed on the netlist before the completion writers came to share the ring write, and were not repeated | `make gls GLS_CASE=enc_smoke`, `make gls`, `make gls GLS_START=x` |
 
 The per-unit synthesis and layout figures are in `syn/README.rst`. The error
 rate runs, their frame counts and the split of the loss into the algorithm's
