@@ -102,8 +102,8 @@ $(COV_DIR)/obj-%.status: FORCE
 	@if $(MAKE) --no-print-directory $(SUBMAKE_JOBS) $(COV_DIR)/obj-$*/Vcov; then echo pass > $@; \
 	  else echo fail > $@; fi
 
-# Keep builds for the next run
-.PRECIOUS: $(COV_DIR)/obj-%/Vcov.mk $(COV_DIR)/obj-%/Vcov
+# Keep builds and their status for the next run
+.PRECIOUS: $(COV_DIR)/obj-%/Vcov.mk $(COV_DIR)/obj-%/Vcov $(COV_DIR)/obj-%.status
 
 # Compile the C++ inside the job slots of this make
 $(COV_DIR)/obj-%/Vcov: $(COV_DIR)/obj-%/Vcov.mk

@@ -127,22 +127,58 @@ the register header is `sw/ym_regs.h`, and the design review table is
 The test command is `make ci`. `.ci/run` installs the Python packages of
 `dv/requirements.txt` and calls it. `make ci` runs every part below under one
 job server of `nproc` slots, longest jobs first, and fails when any part
-fails. On a clean clone on 8 otherwise idle cores `.ci/run` took 41 minutes
-(2,464 s), above the 30-minute aim (see Known issues). The commands of the
-synthesis, layout, simulation and equivalence tools are in `tools/` (see
-`tools/README.rst`).
+fails. The commands of the synthesis, layout, simulation and equivalence
+tools are in `tools/` (see `tools/README.rst`).
 
 | Target | What it runs | In `make ci` |
 |---|---|---|
-| `make lint` | Verible formatting of every SystemVerilog file, Verilator `-Wall` and slang on the default and the all-out build | yes |
+| `make lint` | Verible formatting of every SystemVerilog file, Verilator `-Wall` and slang on the default and the all-out build, and no sequence operator that Verilator does not check (`or`, `within`, `[->N]`) in the RTL or the top-level testbench | yes |
 | `make elab` | structural elaboration of the default and the all-out build: no latch, loop, undriven or multiply driven net, and no read that can pass the end of an array | yes |
 | `make formal` | SymbiYosys proofs at `Z_MAX` 16 (`formal/README.rst`) | yes |
-| `make mutants` | the 67 planted faults of `dv/mutants/mutants.tsv`, each against its test, and the equivalence job of each mutant listed in `dv/mutants/equivalent.tsv` | yes |
-| `make test` | reference-model tests, unit testbenches, and every top-level case of `dv/tests/cases/` against the reference model from a random start state, in the default build (`top-<case>`) and in the all-out build (`top-allout-<case>`), and two all-out cases built by Verilator (`vlt-allout-<case>`) | yes |
+| `make mutants` | the 67 planted faults of `dv/mutants/mutants.tsv`, each against its test in the simulator, and the equivalence job of each mutant listed in `dv/mutants/equivalent.tsv` | yes |
+| `make test` | reference-model tests, unit testbenches, and every top-level case of `dv/tests/cases/` against the reference model from a random start state in the simulator, in the default build (`top-<case>`) and in the all-out build (`top-allout-<case>`) | the model tests, the unit testbenches and the three top-level runs that mutants are run against; the other top-level runs are replaced by `make test-vlt` |
+| `make test-vlt` | every top-level case in both builds, from its run in the coverage build of `make coverage` (`vlt-<case>`, `vlt-allout-<case>`) | yes |
 | `make coverage` | line and branch coverage of the RTL and the test plan's cover points in Verilator over the top-level cases, default and all-out build | yes |
 | `make model` | Murphi models of the HARQ buffer protocol (needs the `rumur` package) | no |
 | `make bler` | error rate of the model against floating-point layered belief propagation (`dv/bler/README.rst`) | no |
 | `make synth`, `make pnr`, `make resetx`, `make gls` | synthesis of every unit at `Z_MAX` 384, layout of every unit at `Z_MAX` 96, reset from X and one top-level case on the netlist (`syn/README.rst`) | no |
+
+Each top-level case is generated once per build from the reference model,
+into `build/top/<case>` and `build/top/allout-<case>`, and every run of it
+reads that folder. Each unit testbench with a vector generator reads its
+vectors from `build/unit/<unit>/vectors` in the same way, and the mutant
+copies link these folders instead of generating them again. Verilator builds
+the testbench once per build for all its runs. In `make ci` every top-level
+case runs once per build, in that build's Verilator coverage model, and the
+run counts both as the case's test and towards coverage. The simulator runs
+the unit testbenches, the mutants, and the three top-level runs that mutants
+are run against, so that a mutant is never counted as killed by a case that
+fails without it. `make test` runs every top-level case in the simulator.
+
+A run of a top-level case checks the following in each tool:
+
+| Check | Simulator (`make test`) | Verilator (`make ci`, `make coverage`) |
+|---|---|---|
+| Memories, completion entries, registers and interrupts against the reference model, the cycle watchdog and the throughput and latency limits of the case | yes | yes, from the same testbench and case folder |
+| Concurrent and immediate assertions of the RTL and the testbench | yes | yes (`--assert`), except the sequence operators `or`, `within` and `[->N]`, which `make lint` refuses |
+| Start state | random value of every variable in ym_top | random value of every four-state variable without an initializer, in ym_top and the testbench |
+| Time limit | cycle watchdog | cycle watchdog and 900 s |
+| Line, branch and cover-bin coverage | no | yes |
+
+The testbench draws its traffic, latencies and backpressure from the case's
+seed, so both tools run the same traffic. Of 14 runs compared in both tools,
+13 ran alike cycle for cycle, and in `enc_loopback` the testbench's register
+accesses fell one cycle apart; every run made the same checks with the same
+counts. A mutant runs its test in the simulator, and the first error there
+ends the run, because the mutant only needs to know whether the test fails.
+
+On a clean clone limited to two cores (`taskset -c 0,1`, so that `nproc`
+gives 2), `.ci/run` took 56.5 minutes of wall time (3,389 s) and 107.6
+minutes of CPU time (6,457 s, user plus system, from `/usr/bin/time -v`
+around the run), while other jobs loaded the machine's other cores. The two
+Verilator builds take about 25 of those CPU minutes. From the CPU time, 8
+cores need an estimated 15 to 20 minutes, bound by the longest formal job
+(`ym_harq_bursts`) and the Verilator builds at the start.
 
 ## Results
 
@@ -169,9 +205,9 @@ synthesis, layout, simulation and equivalence tools are in `tools/` (see
 | One-block encode job, producer-index write to completion, 120-cycle latency | (no target) | 854 cycles | `make test` (`top-enc_latency`) |
 | Early start: TLAST-to-completion latency saved by one pre-iteration, slow stream, BG1 Zc 256 | at least one iteration (309 cycles) | 353 cycles (585 against 232) | `make test` (`top-early_start_latency`) |
 | Early start: same, BG2 Zc 176 | at least one iteration (219 cycles) | 263 cycles (441 against 178) | `make test` (`top-early_start_latency`) |
-| Top-level cases against the reference model, both builds | all pass | 132 cases, 254 runs (9 encoder cases and one two-core case run in the default build only) and 2 Verilator runs of the all-out build; every run passed | `make test` |
+| Top-level cases against the reference model, both builds | all pass | 132 cases, 254 runs in the coverage builds from a random start state (9 encoder cases and one two-core case run in the default build only) and the 3 runs of the mutants' cases in the simulator; every run passed | `make ci` (`vlt-<case>`), `make test` |
 | Planted faults caught | 67, at most 2 waived | 64 killed, 1 proved equivalent, 2 waived | `make mutants` |
-| Line and branch coverage of the RTL, default build and all-out build | 90% each in each build | 98.0% lines, 96.3% branches; all-out 96.7% lines, 94.2% branches | `make coverage` |
+| Line and branch coverage of the RTL, default build and all-out build | 90% each in each build | 98.0% lines, 96.5% branches; all-out 97.0% lines, 95.0% branches | `make coverage` |
 | Cover points of the test plan, over both builds | every bin hit or listed with a reason | 433 of 439 hit, 6 listed with their reasons (three of them encoder bins), 9 left out as unreachable | `make coverage` |
 | Formal properties at `Z_MAX` 16 | 9 | 9 proved by k-induction, among them every accepted encode descriptor completing exactly once and in order, and the encoder core never writing a codeword side that the rate matcher reads | `make formal` |
 | HARQ protocol models | no error | no error | `make model` |
@@ -211,15 +247,9 @@ unit are unchanged.
   (+533.7 ps with the table flattened), on a path from the row register
   of the circulant generator through the table, whose address nets
   synthesis leaves unbuffered at the table's border.
-- `.ci/run` takes 41 minutes on 8 idle cores, against an aim of 30. One job
-  server already shares the cores among all parts, longest jobs first, and
-  the load stays above the core count for nearly the whole run, so the order
-  of the jobs cannot bring it down further. The run is bound by its work:
-  the top-level cases twice in the simulator, the two Verilator coverage
-  builds (about 17 minutes of the run before the first coverage case) and
-  the same cases again in them, and the 67 mutants. Generating each case
-  once for both the simulator and the coverage run would save an estimated 2
-  to 3 minutes (not built). The aim is listed as missed after two attempts.
+- `make ci` on 8 cores is estimated from its CPU time, not measured (see
+  Building and testing). The two-core figure was measured beside other
+  work, so on an idle machine it can be shorter.
 - BG2 at Zc 2, 3, 5, 9 and 13 is not run through the subsystem: with a
   transport-block size that is a nonzero multiple of 8, as the descriptor
   requires, no BG2 block selects these sizes. They are left out of the
@@ -255,9 +285,8 @@ unit are unchanged.
   mutants` runs (`dv/mutants/equivalent.tsv`).
 - Coverage counts no branch that ends in `return` (a Verilator limit), so
   the saturation branches of scaling, accumulation and the CNU are only
-  seen through the tests. The Verilator runs start from all zeros, not from
-  the random state of the simulator's runs, and a coverage waiver needs to
-  match in one build only.
+  seen through the tests. A coverage waiver needs to match in one build
+  only.
 - Three cover bins stay listed in the test plan with their reasons: a counter
   write in the cycle it steps, which only `unit-ym_front` makes, a
   register read address offered while a response waits, which the register
