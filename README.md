@@ -214,6 +214,7 @@ cores need an estimated 15 to 20 minutes, bound by the longest formal job
 | Same, dual issue | at most 1.1 times | 325 against 309, 88 against 84 | `make test` (`unit-ym_dec_dual`) |
 | Throughput condition with `budget_en` and a distant deadline, two cores and one core | same as without, at most 352 and 704 | 322 and 504 | `make test` (`top-throughput_budget`, `top-allout-throughput_budget`) |
 | Throughput condition with `soft_en` in APP mode, two cores and one core | at most 352 and 704 | 322 and 557 | `make test` (`top-throughput_soft`, `top-allout-throughput_soft`) |
+| Throughput condition with the jobs spread over four HARQ windows of nonzero base, two cores and one core | same as without, at most 352 and 704 | 322 and 504 | `make test` (`top-part_throughput_cells`, `top-allout-part_throughput_cells`) |
 | Drain of a `soft_en` block from the grant to its last column, Zc 384, 208 and 2 (66, 44 and 50 columns) | at most the columns plus 9 | 75, 53 and 59, both schedules | `make test` (`unit-ym_dec`, `unit-ym_dec_dual`) |
 | Iteration of a `soft_en` block with early termination, which waits for the verdict | at most T_iter + T_SOFT_WAIT (51, the generator's bound over every reachable state) | at most 51 cycles above T_iter, reached by the worst case (BG1 core rows alone, single issue); 47 with dual issue | `make test` (`unit-ym_dec`, `unit-ym_dec_dual`, `model` for the bound) |
 | Export buffer time per block, throughput condition | about 25 + 152 | 189 (3 to the first column in the unit testbench, 25 columns, 153 runs, 8 pipeline) | `make test` (`unit-ym_soft`) |
@@ -231,13 +232,13 @@ cores need an estimated 15 to 20 minutes, bound by the longest formal job
 | Line and branch coverage of the RTL, default build and all-out build | 90% each in each build | 98.0% lines, 96.5% branches; all-out 97.0% lines, 95.0% branches | `make coverage` |
 | Cover points of the test plan, over both builds | every bin hit or listed with a reason | 433 of 439 hit, 6 listed with their reasons (three of them encoder bins), 9 left out as unreachable | `make coverage` |
 | Formal properties at `Z_MAX` 16 | 9 | 9 proved by k-induction, among them every accepted encode descriptor completing exactly once and in order, and the encoder core never writing a codeword side that the rate matcher reads | `make formal` |
-| HARQ protocol models | no error | no error | `make model` |
+| HARQ protocol models: messages, pipeline, and the windows of two cells racing with jobs | no error | no error in each; the window model 9,734,471 states in 213 s, and each of the planted faults of DR-35, DR-36 and an unchecked base write gives a counterexample (`model/README.rst`) | `make model` |
 | HARQ combine rate at 120-cycle latency | about 158 cycles per block (budget) | 182.4 | `make test` (`unit-ym_harq`) |
 | Soft-buffer fill and drain, E 9600 | about 310 cycles per block (budget) | 325 | `make test` (`unit-ym_ingress`) |
 | Error rate against double-precision layered BP at BLER 10%, BG1 Zc 384 rate 0.50, normalized min-sum (the mode for BG1) | at most 0.3 dB | 0.255 dB (offset 2: 0.185 dB) | `make bler` |
 | Error rate, BG2 Zc 64 rate 0.32, offset min-sum 2 (the mode for low-rate BG2) | at most 0.3 dB | 0.254 dB (normalized: 0.317 dB, a miss) | `make bler` |
-| Full-size synthesis, every unit at `Z_MAX` 384, worst setup slack at the slow corner | not negative | +24.5 ps to +1,218.6 ps, every unit met (the whole ym_dec +80.8); the encoder's units +29.9 ps (ym_enc_front), +539.3 (ym_enc_in), +24.5 (ym_enc_core, with its circulant table kept apart for the equivalence proof; +533.7 flattened), +888.8 (ym_enc_rm), +1,082.8 (ym_enc_out), the arbiters +1,048.9 (read) and +1,218.6 (write, five sources), the changed ym_out +745.0, ym_front +441.8 and ym_harq +271.3, and ym_rrec +406.5 and ym_soft +442.3 on the shared rate-matching modules | `make synth` |
-| Layout at `Z_MAX` 96: routed, no DRC, no negative setup (WC) or hold (BC) slack, equivalent | every block | every block passes; the new ym_enc_front (+821.0 / +17.2 ps), ym_enc_in, ym_enc_core (+1,076.8 / +17.4 ps, proved with its circulant table as a black box and the table checked at every address), ym_enc_rm, ym_enc_out and ym_host_rd_arb and the changed ym_out, ym_soft, ym_host_wr_arb, ym_front (+1,054.9 / +18.6 ps), ym_harq and ym_sched laid out again and pass, ym_front and ym_enc_front last after their completion writers came to share the ring write, and ym_rrec (+878.6 / +20.0 ps), ym_soft (+524.9 / +12.5 ps) and ym_enc_rm (+1,165.1 / +15.3 ps) last on the shared rate-matching modules (`syn/README.rst`) | `make pnr PNR_BLOCKS=<block>` |
+| Full-size synthesis, every unit at `Z_MAX` 384, worst setup slack at the slow corner | not negative | +24.5 ps to +1,218.6 ps, every unit met (the whole ym_dec +80.8); the encoder's units +29.9 ps (ym_enc_front), +539.3 (ym_enc_in), +24.5 (ym_enc_core, with its circulant table kept apart for the equivalence proof; +533.7 flattened), +888.8 (ym_enc_rm), +1,082.8 (ym_enc_out), the arbiters +1,048.9 (read) and +1,218.6 (write, five sources), the changed ym_out +745.0, the partition unit ym_part +317.5 and ym_front +471.9 and ym_harq +244.3 with the window check, and ym_rrec +406.5 and ym_soft +442.3 on the shared rate-matching modules | `make synth` |
+| Layout at `Z_MAX` 96: routed, no DRC, no negative setup (WC) or hold (BC) slack, equivalent | every block | every block passes; the new ym_enc_front (+821.0 / +17.2 ps), ym_enc_in, ym_enc_core (+1,076.8 / +17.4 ps, proved with its circulant table as a black box and the table checked at every address), ym_enc_rm, ym_enc_out and ym_host_rd_arb and the changed ym_out, ym_soft, ym_host_wr_arb, ym_front (+1,054.9 / +18.6 ps), ym_harq and ym_sched laid out again and pass, ym_front and ym_enc_front last after their completion writers came to share the ring write, and ym_rrec (+878.6 / +20.0 ps), ym_soft (+524.9 / +12.5 ps) and ym_enc_rm (+1,165.1 / +15.3 ps) last on the shared rate-matching modules, and the new ym_part (+612.5 / +29.3 ps) and ym_front (+862.9 / +21.9 ps) and ym_harq (+865.8 / +13.3 ps) with the window check (`syn/README.rst`) | `make pnr PNR_BLOCKS=<block>` |
 | Timing report of the whole two-core `Z_MAX` 96 netlist with the encoder (synthesis, with the fan-outs that synthesis leaves to layout) | no negative path | +162.0 ps (estimate +7 ps), worst path in the stream alignment of ym_ingress | `make resetx` (builds the netlist) |
 | Reset of the two-core `Z_MAX` 96 netlist with the encoder from X: every valid, ready, last and interrupt output known | pass | pass | `make resetx` |
 | `enc_smoke` and `smoke_bg1` on the two-core `Z_MAX` 96 netlist with the encoder, from a random start state, and from X | pass | `enc_smoke` and `smoke_bg1` pass from a random start state on the present netlist; both from X passed on the netlist before the completion writers came to share the ring write, and were not repeated | `make gls GLS_CASE=enc_smoke`, `make gls`, `make gls GLS_START=x` |
