@@ -247,9 +247,9 @@ The per-unit synthesis and layout figures are in `syn/README.rst`. The error
 rate runs, their frame counts and the split of the loss into the algorithm's
 part and the fixed-point part are in `dv/bler/README.rst`. The figures of
 `make test`, `make mutants`, `make formal` and `make coverage` come from a
-run of `make ci` on the present design. Those of `make bler` and `make
-model` come from the release before the second core, whose model and HARQ
-unit are unchanged.
+run of `make ci` on the present design, and those of `make model` from a
+run on it. Those of `make bler` come from the release before the second
+core, whose decoder model is unchanged.
 
 ## Known issues
 
@@ -272,6 +272,26 @@ unit are unchanged.
 - `make ci` on 8 cores is estimated from its CPU time, not measured (see
   Building and testing). The two-core figure was measured beside other
   work, so on an idle machine it can be shorter.
+- The window check adds a stage to the front end: a transport-block record
+  with `harq_en` reaches the per-unit queues 3 cycles later than in release
+  1.4, and one without it 1 cycle later, so the first transport block after
+  an idle ring completes a few cycles later. The prefetch hides it for
+  every later block, and the throughput figures are unchanged.
+- The footprint property of the HARQ master (every burst inside its
+  buffer, with the header read data free) is a bounded check of 18 cycles
+  in `make formal`, not an unbounded proof. Within that depth the header
+  write and the first stored-data read are reached, and a missing map mask
+  fails it, but the data, map and final header writes come later and are
+  checked against the footprint only by the RTL's assertions in simulation.
+  An unbounded run by PDR did not converge in 30 minutes.
+- The window model of `make model` has two cells, two pages, one buffer,
+  two jobs of two code blocks, at most three register writes and one soft
+  reset, and no data values, strobes or cycle timing (`model/README.rst`).
+- The window registers and `ERR_HARQ_ACC` are compared with the model only
+  in the cases that set windows or name a cell other than 0.
+- The soft-reset check of descriptor reads that wait behind encode reads
+  was not tried against a planted fault that offers a new descriptor read
+  during the quiesce.
 - BG2 at Zc 2, 3, 5, 9 and 13 is not run through the subsystem: with a
   transport-block size that is a nonzero multiple of 8, as the descriptor
   requires, no BG2 block selects these sizes. They are left out of the
