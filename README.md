@@ -37,6 +37,8 @@ encode completion entry back.
  s_axil registers, o_irq
 ```
 
+ym_front holds the descriptor fetch, the derivation, the HARQ windows and
+their check (ym_part), the completion writer and the register slave.
 Each ym_dec holds ym_sched, ym_app, ym_cnu, ym_shift, ym_term and ym_drain.
 ym_out takes decoded blocks from the core at the head of the dispatch-order
 FIFO, and ym_soft takes drains from the core at the head of its soft-order
