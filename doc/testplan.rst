@@ -1282,9 +1282,6 @@ line that no longer matches a missed bin fails the run too.
      - The cores drain one column per cycle from the first to the last, so
        no top-level case sees a gap. ``unit-ym_soft`` drains with random
        gaps from its own core model.
-   * - ``cg_enc_reset.cp_phase.dec_reset_enc_read``
-     - The decode soft reset of the concurrent case meets the encode
-       direction while it writes. No case times it into a payload read.
    * - ``cg_enc_reset.cp_phase.enc_reset_dec_decode``
      - The encode soft resets meet the decode direction while it reads or
        writes. No case holds the decode direction between its bursts then.
