@@ -75,7 +75,7 @@ $(RESULTS)/unit-%: FORCE
 test-model:
 	@mkdir -p $(RESULTS)
 	@echo "model: pytest"
-	@if $(PYTHON) -m pytest -q dv/model/tests rtl/gen 2>&1 | tee $(BUILD)/model-pytest.log | tail -n 5; \
+	@set -o pipefail; if $(PYTHON) -m pytest -q dv/model/tests rtl/gen 2>&1 | tee $(BUILD)/model-pytest.log | tail -n 5; \
 	  then echo pass > $(RESULTS)/model; else echo fail > $(RESULTS)/model; fi
 
 # Top-level cases against the reference model, each in the default and the all-out build.
