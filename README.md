@@ -195,13 +195,19 @@ accesses fell one cycle apart; every run made the same checks with the same
 counts. A mutant runs its test in the simulator, and the first error there
 ends the run, because the mutant only needs to know whether the test fails.
 
-On a clean clone limited to two cores (`taskset -c 0,1`, so that `nproc`
-gives 2), `.ci/run` took 56.5 minutes of wall time (3,389 s) and 107.6
-minutes of CPU time (6,457 s, user plus system, from `/usr/bin/time -v`
-around the run), while other jobs loaded the machine's other cores. The two
-Verilator builds take about 25 of those CPU minutes. From the CPU time, 8
-cores need an estimated 15 to 20 minutes, bound by the longest formal job
-(`ym_harq_bursts`) and the Verilator builds at the start.
+Every figure below was measured on a clean clone with `/usr/bin/time -v`
+around `.ci/run`, while other jobs loaded the rest of the machine:
+
+| Run | Cores | Wall time | CPU time (user plus system) |
+|---|---|---|---|
+| Release 1.5 | 6 (`taskset -c 2-7`, so that `nproc` gives 6) | 37.2 minutes (2,232 s) | 140.9 minutes (8,453 s) |
+| This flow before the HARQ windows and their 16 cases, 2 formal jobs and 11 mutants were added | 2 (`taskset -c 0,1`) | 56.5 minutes (3,389 s) | 107.6 minutes (6,457 s) |
+
+The two-core run of release 1.5 itself is not measured (see Known issues).
+At the 1.9 cores that the earlier two-core run kept busy, its CPU time
+gives about 74 minutes. The two Verilator builds take about 25 CPU minutes,
+and the longest single jobs are the Verilator builds and the formal jobs
+`ym_harq_bursts` and `ym_harq_footprint`.
 
 ## Results
 
@@ -229,11 +235,11 @@ cores need an estimated 15 to 20 minutes, bound by the longest formal job
 | One-block encode job, producer-index write to completion, 120-cycle latency | (no target) | 854 cycles | `make test` (`top-enc_latency`) |
 | Early start: TLAST-to-completion latency saved by one pre-iteration, slow stream, BG1 Zc 256 | at least one iteration (309 cycles) | 353 cycles (585 against 232) | `make test` (`top-early_start_latency`) |
 | Early start: same, BG2 Zc 176 | at least one iteration (219 cycles) | 263 cycles (441 against 178) | `make test` (`top-early_start_latency`) |
-| Top-level cases against the reference model, both builds | all pass | 132 cases, 254 runs in the coverage builds from a random start state (9 encoder cases and one two-core case run in the default build only) and the 3 runs of the mutants' cases in the simulator; every run passed | `make ci` (`vlt-<case>`), `make test` |
-| Planted faults caught | 67, at most 2 waived | 64 killed, 1 proved equivalent, 2 waived | `make mutants` |
-| Line and branch coverage of the RTL, default build and all-out build | 90% each in each build | 98.0% lines, 96.5% branches; all-out 97.0% lines, 95.0% branches | `make coverage` |
-| Cover points of the test plan, over both builds | every bin hit or listed with a reason | 433 of 439 hit, 6 listed with their reasons (three of them encoder bins), 9 left out as unreachable | `make coverage` |
-| Formal properties at `Z_MAX` 16 | 9 | 9 proved by k-induction, among them every accepted encode descriptor completing exactly once and in order, and the encoder core never writing a codeword side that the rate matcher reads | `make formal` |
+| Top-level cases against the reference model, both builds | all pass | 148 cases, 286 runs in the coverage builds from a random start state (9 encoder cases and one two-core case run in the default build only) and the 3 runs of the mutants' cases in the simulator; every run passed. The 16 new cases (the HARQ windows and a descriptor read waiting behind an encode read) also passed in both builds in the simulator | `make ci` (`vlt-<case>`), `make test` (`top-part_*`, `top-srst_desc_read_behind_enc`) |
+| Planted faults caught | 78, at most 2 waived | 75 killed, 1 proved equivalent, 2 waived | `make mutants` |
+| Line and branch coverage of the RTL, default build and all-out build | 90% each in each build | 98.0% lines, 96.8% branches; all-out 97.0% lines, 95.0% branches | `make coverage` |
+| Cover points of the test plan, over both builds | every bin hit or listed with a reason | 461 of 466 hit, among them every bin of the partition cover groups, 5 listed with their reasons (two of them encoder bins), 9 left out as unreachable | `make coverage` |
+| Formal properties at `Z_MAX` 16 | 11 | 10 proved by k-induction, among them every accepted encode descriptor completing exactly once and in order, the encoder core never writing a codeword side that the rate matcher reads, and in ym_part that a window never changes while its count is nonzero and that no two windows that are enabled or counted overlap (depth 10); the footprint of every HARQ burst with the header read data free is a bounded check of 18 cycles (see Known issues) | `make formal` |
 | HARQ protocol models: messages, pipeline, and the windows of two cells racing with jobs | no error | no error in each; the window model 9,734,471 states in 213 s, and each of the planted faults of DR-35, DR-36 and an unchecked base write gives a counterexample (`model/README.rst`) | `make model` |
 | HARQ combine rate at 120-cycle latency | about 158 cycles per block (budget) | 182.4 | `make test` (`unit-ym_harq`) |
 | Soft-buffer fill and drain, E 9600 | about 310 cycles per block (budget) | 325 | `make test` (`unit-ym_ingress`) |
@@ -271,9 +277,16 @@ core, whose decoder model is unchanged.
   (+533.7 ps with the table flattened), on a path from the row register
   of the circulant generator through the table, whose address nets
   synthesis leaves unbuffered at the table's border.
-- `make ci` on 8 cores is estimated from its CPU time, not measured (see
-  Building and testing). The two-core figure was measured beside other
-  work, so on an idle machine it can be shorter.
+- `.ci/run` of release 1.5 was measured on 6 cores (37.2 minutes), not on
+  8 or on 2. The two-core figure of 56.5 minutes was measured before the
+  HARQ windows added 16 cases, 2 formal jobs and 11 mutants, and the
+  estimate for release 1.5 on 2 cores (about 74 minutes) comes from its CPU
+  time. Both runs were measured beside other work. The 30-minute aim on 8
+  cores is not shown.
+- In `make ci` the top-level cases run in Verilator, which checks every
+  assertion and model comparison that the simulator's run checks (see
+  Building and testing), and the simulator runs them only in `make test`,
+  apart from the three cases that mutants are run against.
 - The window check adds a stage to the front end: a transport-block record
   with `harq_en` reaches the per-unit queues 3 cycles later than in release
   1.4, and one without it 1 cycle later, so the first transport block after
