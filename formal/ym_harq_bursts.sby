@@ -27,15 +27,15 @@ done: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-bursts: read_slang --top ym_harq_bursts -G Z_MAX=16 -G HARQ_COMPAND=1 -G CHECK_DONE=0 ym_pkg.sv ym_harq_pkg.sv ym_fifo.sv ym_skid.sv ym_ram_1r1w.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv ym_srst.sv ym_harq_rd.sv ym_harq_wr.sv ym_harq_comb.sv ym_harq_pack.sv ym_harq_unpack.sv ym_harq_axi.sv ym_harq_hdr_rd.sv ym_harq_seq.sv ym_harq_commit.sv ym_harq.sv ym_harq_bursts.sv
-bursts_plain: read_slang --top ym_harq_bursts -G Z_MAX=16 -G HARQ_COMPAND=0 -G CHECK_DONE=0 ym_pkg.sv ym_harq_pkg.sv ym_fifo.sv ym_skid.sv ym_ram_1r1w.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv ym_srst.sv ym_harq_rd.sv ym_harq_wr.sv ym_harq_comb.sv ym_harq_pack.sv ym_harq_unpack.sv ym_harq_axi.sv ym_harq_hdr_rd.sv ym_harq_seq.sv ym_harq_commit.sv ym_harq.sv ym_harq_bursts.sv
-done: read_slang --top ym_harq_bursts -G Z_MAX=16 -G HARQ_COMPAND=1 -G CHECK_DONE=1 ym_pkg.sv ym_harq_pkg.sv ym_fifo.sv ym_skid.sv ym_ram_1r1w.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv ym_srst.sv ym_harq_rd.sv ym_harq_wr.sv ym_harq_comb.sv ym_harq_pack.sv ym_harq_unpack.sv ym_harq_axi.sv ym_harq_hdr_rd.sv ym_harq_seq.sv ym_harq_commit.sv ym_harq.sv ym_harq_bursts.sv
-cover: read_slang --top ym_harq_bursts -G Z_MAX=16 -G HARQ_COMPAND=1 -G CHECK_DONE=0 -G COVER_PATH=1 ym_pkg.sv ym_harq_pkg.sv ym_fifo.sv ym_skid.sv ym_ram_1r1w.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv ym_srst.sv ym_harq_rd.sv ym_harq_wr.sv ym_harq_comb.sv ym_harq_pack.sv ym_harq_unpack.sv ym_harq_axi.sv ym_harq_hdr_rd.sv ym_harq_seq.sv ym_harq_commit.sv ym_harq.sv ym_harq_bursts.sv
+bursts: read_slang --top ym_harq_bursts -G Z_MAX=16 -G HARQ_COMPAND=1 -G CHECK_DONE=0 ym_pkg.sv ym_harq_pkg.sv ym_fifo.sv ym_skid.sv ym_ram_1r1w.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv ym_srst.sv ym_harq_rd.sv ym_harq_wr.sv ym_harq_comb.sv ym_harq_pack.sv ym_harq_unpack.sv ym_harq_axi.sv ym_harq_hdr_rd.sv ym_harq_seq.sv ym_harq_commit.sv ym_harq.sv ym_harq_formal_env.sv ym_harq_bursts.sv
+bursts_plain: read_slang --top ym_harq_bursts -G Z_MAX=16 -G HARQ_COMPAND=0 -G CHECK_DONE=0 ym_pkg.sv ym_harq_pkg.sv ym_fifo.sv ym_skid.sv ym_ram_1r1w.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv ym_srst.sv ym_harq_rd.sv ym_harq_wr.sv ym_harq_comb.sv ym_harq_pack.sv ym_harq_unpack.sv ym_harq_axi.sv ym_harq_hdr_rd.sv ym_harq_seq.sv ym_harq_commit.sv ym_harq.sv ym_harq_formal_env.sv ym_harq_bursts.sv
+done: read_slang --top ym_harq_bursts -G Z_MAX=16 -G HARQ_COMPAND=1 -G CHECK_DONE=1 ym_pkg.sv ym_harq_pkg.sv ym_fifo.sv ym_skid.sv ym_ram_1r1w.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv ym_srst.sv ym_harq_rd.sv ym_harq_wr.sv ym_harq_comb.sv ym_harq_pack.sv ym_harq_unpack.sv ym_harq_axi.sv ym_harq_hdr_rd.sv ym_harq_seq.sv ym_harq_commit.sv ym_harq.sv ym_harq_formal_env.sv ym_harq_bursts.sv
+cover: read_slang --top ym_harq_bursts -G Z_MAX=16 -G HARQ_COMPAND=1 -G CHECK_DONE=0 -G COVER_PATH=1 ym_pkg.sv ym_harq_pkg.sv ym_fifo.sv ym_skid.sv ym_ram_1r1w.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv ym_srst.sv ym_harq_rd.sv ym_harq_wr.sv ym_harq_comb.sv ym_harq_pack.sv ym_harq_unpack.sv ym_harq_axi.sv ym_harq_hdr_rd.sv ym_harq_seq.sv ym_harq_commit.sv ym_harq.sv ym_harq_formal_env.sv ym_harq_bursts.sv
 prep -top ym_harq_bursts
 # Abstract the data path: RAM read data become free values
-cutpoint w:u_dut.u_stored_map.o_rdata w:u_dut.u_new_map.o_rdata w:u_dut.u_rd.u_rdb.o_rdata w:u_dut.u_wr.u_wb.o_rdata
+cutpoint w:u_env.u_dut.u_stored_map.o_rdata w:u_env.u_dut.u_new_map.o_rdata w:u_env.u_dut.u_rd.u_rdb.o_rdata w:u_env.u_dut.u_wr.u_wb.o_rdata
 # The flush decision becomes a free value, so header contents need no model
-cutpoint w:u_dut.u_hdr_rd.hdr_flush
+cutpoint w:u_env.u_dut.u_hdr_rd.hdr_flush
 opt_clean
 memory_map
 opt -fast
@@ -65,4 +65,5 @@ rtl/front/ym_harq_hdr_rd.sv
 rtl/front/ym_harq_seq.sv
 rtl/front/ym_harq_commit.sv
 rtl/front/ym_harq.sv
+formal/ym_harq_formal_env.sv
 formal/ym_harq_bursts.sv

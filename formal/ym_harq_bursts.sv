@@ -45,204 +45,73 @@ module ym_harq_bursts
   localparam int unsigned REGION_LO = 23;
   localparam int unsigned REGION_HI = REGION_LO + 1;
 
-  logic srst_quiesce;
+  // Unit under proof and its environment
+  logic init;
+  logic armed;
   logic srst_clear;
-  logic srst_active;
-  logic axi_idle;
-
-  logic tb_harq_ready;
-  logic drain_blk_ready;
-  logic drain_word_ready;
-  logic ch_blk_valid;
-  ym_blk_t ch_blk;
-  logic ch_word_valid;
-  ym_word_t ch_word;
   logic harq_done_valid;
   ym_tb_done_t harq_done;
-
   logic awvalid;
-  logic [AXI_ID_W-1:0] awid;
   logic [AXI_ADDR_W-1:0] awaddr;
-  logic [AXI_LEN_W-1:0] awlen;
-  logic [2:0] awsize;
-  logic [1:0] awburst;
-  logic [3:0] awcache;
-  logic [2:0] awprot;
-  logic wvalid;
-  logic [AXI_DATA_W-1:0] wdata;
-  logic [AXI_STRB_W-1:0] wstrb;
-  logic wlast;
-  logic bready;
-  logic arvalid;
-  logic [AXI_ID_W-1:0] arid;
-  logic [AXI_ADDR_W-1:0] araddr;
   logic [AXI_LEN_W-1:0] arlen;
-  logic [2:0] arsize;
-  logic [1:0] arburst;
-  logic [3:0] arcache;
-  logic [2:0] arprot;
-  logic rready;
-
-  ym_srst u_srst (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_request(i_srst_request),
-    .i_own_idle(i_other_idle),
-    .i_axi_idle(axi_idle),
-    .o_srst_quiesce(srst_quiesce),
-    .o_srst_clear(srst_clear),
-    .o_active(srst_active)
-  );
-
-  ym_harq #(
-    .Z_MAX(Z_MAX),
-    .HARQ_COMPAND(HARQ_COMPAND)
-  ) u_dut (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_srst_quiesce(srst_quiesce),
-    .i_srst_clear(srst_clear),
-    .o_axi_idle(axi_idle),
-    .i_tb_harq_valid(i_tb_harq_valid),
-    .o_tb_harq_ready(tb_harq_ready),
-    .i_tb_harq(i_tb_harq),
-    .i_drain_blk_valid(i_drain_blk_valid),
-    .o_drain_blk_ready(drain_blk_ready),
-    .i_drain_blk(i_drain_blk),
-    .i_drain_word_valid(i_drain_word_valid),
-    .o_drain_word_ready(drain_word_ready),
-    .i_drain_word(i_drain_word),
-    .o_ch_blk_valid(ch_blk_valid),
-    .i_ch_blk_ready(i_ch_blk_ready),
-    .o_ch_blk(ch_blk),
-    .o_ch_word_valid(ch_word_valid),
-    .i_ch_word_ready(i_ch_word_ready),
-    .o_ch_word(ch_word),
-    .o_harq_done_valid(harq_done_valid),
-    .i_harq_done_ready(i_harq_done_ready),
-    .o_harq_done(harq_done),
-    .o_m_axi_harq_awvalid(awvalid),
-    .i_m_axi_harq_awready(i_m_axi_harq_awready),
-    .o_m_axi_harq_awid(awid),
-    .o_m_axi_harq_awaddr(awaddr),
-    .o_m_axi_harq_awlen(awlen),
-    .o_m_axi_harq_awsize(awsize),
-    .o_m_axi_harq_awburst(awburst),
-    .o_m_axi_harq_awcache(awcache),
-    .o_m_axi_harq_awprot(awprot),
-    .o_m_axi_harq_wvalid(wvalid),
-    .i_m_axi_harq_wready(i_m_axi_harq_wready),
-    .o_m_axi_harq_wdata(wdata),
-    .o_m_axi_harq_wstrb(wstrb),
-    .o_m_axi_harq_wlast(wlast),
-    .i_m_axi_harq_bvalid(i_m_axi_harq_bvalid),
-    .o_m_axi_harq_bready(bready),
-    .i_m_axi_harq_bid(i_m_axi_harq_bid),
-    .i_m_axi_harq_bresp(i_m_axi_harq_bresp),
-    .o_m_axi_harq_arvalid(arvalid),
-    .i_m_axi_harq_arready(i_m_axi_harq_arready),
-    .o_m_axi_harq_arid(arid),
-    .o_m_axi_harq_araddr(araddr),
-    .o_m_axi_harq_arlen(arlen),
-    .o_m_axi_harq_arsize(arsize),
-    .o_m_axi_harq_arburst(arburst),
-    .o_m_axi_harq_arcache(arcache),
-    .o_m_axi_harq_arprot(arprot),
-    .i_m_axi_harq_rvalid(i_m_axi_harq_rvalid),
-    .o_m_axi_harq_rready(rready),
-    .i_m_axi_harq_rid(i_m_axi_harq_rid),
-    .i_m_axi_harq_rdata(i_m_axi_harq_rdata),
-    .i_m_axi_harq_rresp(i_m_axi_harq_rresp),
-    .i_m_axi_harq_rlast(i_m_axi_harq_rlast)
-  );
-
-  // Reset in the first cycle
-  logic init_r = 1'b1;
-  logic armed_r = 1'b0;
-
-  always_ff @(posedge i_clk) begin
-    init_r <= 1'b0;
-    armed_r <= armed_r || !i_rst_n;
-  end
-
-  assume property (@(posedge i_clk) !init_r || !i_rst_n);
-  assume property (@(posedge i_clk) !i_srst_request || !srst_active);
-
-  // Handshakes
   logic tb_take;
   logic done_take;
   logic ar_take;
   logic r_take;
   logic r_last_take;
   logic aw_take;
-  logic w_take;
   logic w_last_take;
   logic b_take;
 
-  assign tb_take = i_tb_harq_valid && tb_harq_ready;
-  assign done_take = harq_done_valid && i_harq_done_ready;
-  assign ar_take = arvalid && i_m_axi_harq_arready;
-  assign r_take = i_m_axi_harq_rvalid && rready;
-  assign r_last_take = r_take && i_m_axi_harq_rlast;
-  assign aw_take = awvalid && i_m_axi_harq_awready;
-  assign w_take = wvalid && i_m_axi_harq_wready;
-  assign w_last_take = w_take && wlast;
-  assign b_take = i_m_axi_harq_bvalid && bready;
+  ym_harq_formal_env #(
+    .Z_MAX(Z_MAX),
+    .HARQ_COMPAND(HARQ_COMPAND)
+  ) u_env (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_srst_request(i_srst_request),
+    .i_other_idle(i_other_idle),
+    .i_tb_harq_valid(i_tb_harq_valid),
+    .i_tb_harq(i_tb_harq),
+    .i_drain_blk_valid(i_drain_blk_valid),
+    .i_drain_blk(i_drain_blk),
+    .i_drain_word_valid(i_drain_word_valid),
+    .i_drain_word(i_drain_word),
+    .i_ch_blk_ready(i_ch_blk_ready),
+    .i_ch_word_ready(i_ch_word_ready),
+    .i_harq_done_ready(i_harq_done_ready),
+    .i_m_axi_harq_awready(i_m_axi_harq_awready),
+    .i_m_axi_harq_wready(i_m_axi_harq_wready),
+    .i_m_axi_harq_bvalid(i_m_axi_harq_bvalid),
+    .i_m_axi_harq_bid(i_m_axi_harq_bid),
+    .i_m_axi_harq_bresp(i_m_axi_harq_bresp),
+    .i_m_axi_harq_arready(i_m_axi_harq_arready),
+    .i_m_axi_harq_rvalid(i_m_axi_harq_rvalid),
+    .i_m_axi_harq_rid(i_m_axi_harq_rid),
+    .i_m_axi_harq_rdata(i_m_axi_harq_rdata),
+    .i_m_axi_harq_rresp(i_m_axi_harq_rresp),
+    .i_m_axi_harq_rlast(i_m_axi_harq_rlast),
+    .o_init(init),
+    .o_armed(armed),
+    .o_srst_clear(srst_clear),
+    .o_harq_done_valid(harq_done_valid),
+    .o_harq_done(harq_done),
+    .o_awvalid(awvalid),
+    .o_awaddr(awaddr),
+    .o_awlen(),
+    .o_arvalid(),
+    .o_araddr(),
+    .o_arlen(arlen),
+    .o_tb_take(tb_take),
+    .o_done_take(done_take),
+    .o_ar_take(ar_take),
+    .o_r_take(r_take),
+    .o_r_last_take(r_last_take),
+    .o_aw_take(aw_take),
+    .o_w_last_take(w_last_take),
+    .o_b_take(b_take)
+  );
 
-  // Unit channels: valid held until taken, with stable contents
-  typedef struct packed {
-    logic desc_err;
-    logic harq_acc_err;
-    logic harq_en;
-    logic compand;
-    logic bg2;
-    logic ndi;
-    logic harq_flush;
-    logic [CB_IDX_W-1:0] num_cb;
-    logic [ZC_W-1:0] zc;
-    logic [TAG_W-1:0] tag;
-    logic [AXI_ADDR_W-1:0] harq_addr;
-  } tb_used_t;
-
-  tb_used_t tb_used;
-  tb_used_t tb_held_r;
-  logic tb_wait_r;
-  logic blk_wait_r;
-  logic word_wait_r;
-  logic [CB_COLS-1:0] rx_map_held_r;
-
-  assign tb_used = '{
-          desc_err: i_tb_harq.desc_err,
-          harq_acc_err: i_tb_harq.harq_acc_err,
-          harq_en: i_tb_harq.job.harq_en,
-          compand: i_tb_harq.job.compand,
-          bg2: i_tb_harq.job.bg2,
-          ndi: i_tb_harq.job.ndi,
-          harq_flush: i_tb_harq.job.harq_flush,
-          num_cb: i_tb_harq.num_cb,
-          zc: i_tb_harq.zc,
-          tag: i_tb_harq.job.tag,
-          harq_addr: i_tb_harq.job.harq_addr
-      };
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || srst_clear) begin
-      tb_wait_r <= 1'b0;
-      blk_wait_r <= 1'b0;
-      word_wait_r <= 1'b0;
-    end else begin
-      tb_wait_r <= i_tb_harq_valid && !tb_harq_ready;
-      blk_wait_r <= i_drain_blk_valid && !drain_blk_ready;
-      word_wait_r <= i_drain_word_valid && !drain_word_ready;
-    end
-    tb_held_r <= tb_used;
-    rx_map_held_r <= i_drain_blk.rx_map;
-  end
-
-  assume property (@(posedge i_clk) !tb_wait_r || (i_tb_harq_valid && tb_used == tb_held_r));
-  assume property (@(posedge i_clk) !blk_wait_r
-    || (i_drain_blk_valid && i_drain_blk.rx_map == rx_map_held_r));
-  assume property (@(posedge i_clk) !word_wait_r || i_drain_word_valid);
 
   // Transport-block records as the derivation gives them
   logic tb_harq_traffic;
@@ -259,7 +128,7 @@ module ym_harq_bursts
 
   // Cover runs only: a plain path with a ready memory and error-free responses
   if (COVER_PATH) begin : g_cover_path
-    assume property (@(posedge i_clk) init_r || (i_rst_n && !i_srst_request));
+    assume property (@(posedge i_clk) init || (i_rst_n && !i_srst_request));
     assume property (@(posedge i_clk) i_m_axi_harq_arready && i_m_axi_harq_awready
       && i_m_axi_harq_wready && i_m_axi_harq_rresp == AXI_RESP_OKAY
       && i_m_axi_harq_bresp == AXI_RESP_OKAY);
@@ -465,22 +334,22 @@ module ym_harq_bursts
 
   // Bursts outstanding per direction
   a_rd_bursts:
-  assert property (@(posedge i_clk) !armed_r || ar_open_r <= CNT_W'(MAX_OUT));
+  assert property (@(posedge i_clk) !armed || ar_open_r <= CNT_W'(MAX_OUT));
   a_wr_bursts :
-  assert property (@(posedge i_clk) !armed_r || aw_open_r <= CNT_W'(MAX_OUT));
+  assert property (@(posedge i_clk) !armed || aw_open_r <= CNT_W'(MAX_OUT));
 
   // Every burst lands in the buffer of a transport block still in the unit
   a_write_owned :
-  assert property (@(posedge i_clk) !CHECK_DONE || !armed_r || !i_rst_n || !awvalid || aw_owned);
+  assert property (@(posedge i_clk) !CHECK_DONE || !armed || !i_rst_n || !awvalid || aw_owned);
 
   // harq_done reports the oldest block, and only once its writes are answered
   a_tb_room :
-  assert property (@(posedge i_clk) !CHECK_DONE || !armed_r || !tb_take || tb_count_r < CNT_W'(SLOTS));
+  assert property (@(posedge i_clk) !CHECK_DONE || !armed || !tb_take || tb_count_r < CNT_W'(SLOTS));
   a_done_order :
-  assert property (@(posedge i_clk) !CHECK_DONE || !armed_r || !harq_done_valid
+  assert property (@(posedge i_clk) !CHECK_DONE || !armed || !harq_done_valid
     || (tb_count_r != '0 && harq_done.tag == head_tag));
   a_done_after_writes :
-  assert property (@(posedge i_clk) !CHECK_DONE || !armed_r || !harq_done_valid
+  assert property (@(posedge i_clk) !CHECK_DONE || !armed || !harq_done_valid
     || (head_wr_open == '0 && !(awvalid && aw_owned && aw_owner == head_seq)));
 
   // Invariants that make the proof inductive
@@ -510,23 +379,23 @@ module ym_harq_bursts
   logic done_ptr;
   logic alloc_ptr;
 
-  assign slot_valid = u_dut.valid_r;
-  assign slot_harq = u_dut.harq_en_r & ~u_dut.desc_err_r;
-  assign slot_cmb_done = u_dut.u_seq.cmb_done_r;
-  assign slot_hdr_done = u_dut.u_hdr_rd.hdr_done_r;
-  assign slot_settled = u_dut.settled_r;
-  assign done_ptr = u_dut.u_commit.done_ptr_r;
-  assign alloc_ptr = u_dut.alloc_ptr_r;
+  assign slot_valid = u_env.u_dut.valid_r;
+  assign slot_harq = u_env.u_dut.harq_en_r & ~u_env.u_dut.desc_err_r;
+  assign slot_cmb_done = u_env.u_dut.u_seq.cmb_done_r;
+  assign slot_hdr_done = u_env.u_dut.u_hdr_rd.hdr_done_r;
+  assign slot_settled = u_env.u_dut.settled_r;
+  assign done_ptr = u_env.u_dut.u_commit.done_ptr_r;
+  assign alloc_ptr = u_env.u_dut.alloc_ptr_r;
 
   for (genvar g = 0; g < 2; g++) begin : g_slot
-    assign slot_pend[g] = 16'(u_dut.u_commit.pend_r[g]);
-    assign slot_fin_out[g] = 4'(u_dut.u_commit.fin_out_r[g]);
-    assign slot_upd[g] = u_dut.u_commit.upd_r[g];
-    assign slot_hdr_issued[g] = u_dut.u_hdr_rd.hdr_issued_r[g];
-    assign slot_hdr_beats[g] = u_dut.hdr_beats_r[g];
-    assign slot_tag[g] = u_dut.tag_r[g];
-    assign slot_base[g] = u_dut.hbase_r[g];
-    assign slot_base_inc[g] = u_dut.hbase_inc_r[g];
+    assign slot_pend[g] = 16'(u_env.u_dut.u_commit.pend_r[g]);
+    assign slot_fin_out[g] = 4'(u_env.u_dut.u_commit.fin_out_r[g]);
+    assign slot_upd[g] = u_env.u_dut.u_commit.upd_r[g];
+    assign slot_hdr_issued[g] = u_env.u_dut.u_hdr_rd.hdr_issued_r[g];
+    assign slot_hdr_beats[g] = u_env.u_dut.hdr_beats_r[g];
+    assign slot_tag[g] = u_env.u_dut.tag_r[g];
+    assign slot_base[g] = u_env.u_dut.hbase_r[g];
+    assign slot_base_inc[g] = u_env.u_dut.hbase_inc_r[g];
   end
 
   // Region of a beat address, and whether a slot's buffer is in it
@@ -546,8 +415,8 @@ module ym_harq_bursts
   logic [1:0][3:0] awq_cnt;
   logic [2:0] rk_count;
 
-  assign bk_count = 4'(u_dut.u_axi.u_resp_kind.count_r);
-  assign awq_count = 4'(u_dut.u_wr.u_aw_fifo.count_r);
+  assign bk_count = 4'(u_env.u_dut.u_axi.u_resp_kind.count_r);
+  assign awq_count = 4'(u_env.u_dut.u_wr.u_aw_fifo.count_r);
 
   logic bk_kind_bad;
 
@@ -560,8 +429,8 @@ module ym_harq_bursts
       awq_cnt[g] = '0;
     end
     for (int i = 0; i < MAX_OUT; i++) begin
-      bk_entry[i] = u_dut.u_axi.u_resp_kind.mem_r[3'(u_dut.u_axi.u_resp_kind.rd_ptr_r + 3'(i))];
-      aw_entry[i] = {1'b0, u_dut.u_wr.u_aw_fifo.mem_r[3'(u_dut.u_wr.u_aw_fifo.rd_ptr_r + 3'(i))][0], 1'b0};
+      bk_entry[i] = u_env.u_dut.u_axi.u_resp_kind.mem_r[3'(u_env.u_dut.u_axi.u_resp_kind.rd_ptr_r + 3'(i))];
+      aw_entry[i] = {1'b0, u_env.u_dut.u_wr.u_aw_fifo.mem_r[3'(u_env.u_dut.u_wr.u_aw_fifo.rd_ptr_r + 3'(i))][0], 1'b0};
       if (4'(i) < bk_count) begin
         if (bk_entry[i][2:1] == 2'd3) bk_kind_bad = 1'b1;
         if (bk_entry[i][2:1] == KIND_DATA) bk_cnt_data[bk_entry[i][0]] += 1'b1;
@@ -601,35 +470,35 @@ module ym_harq_bursts
 
   assign bk_tail = bk_entry[3'(aw_open_r)];
   logic [1:0] rk_head;
-  assign rk_head = u_dut.u_axi.u_read_kind.mem_r[u_dut.u_axi.u_read_kind.rd_ptr_r];
-  assign rk_tail = u_dut.u_axi.u_read_kind.mem_r[3'(u_dut.u_axi.u_read_kind.rd_ptr_r + 3'(ar_open_r))];
+  assign rk_head = u_env.u_dut.u_axi.u_read_kind.mem_r[u_env.u_dut.u_axi.u_read_kind.rd_ptr_r];
+  assign rk_tail = u_env.u_dut.u_axi.u_read_kind.mem_r[3'(u_env.u_dut.u_axi.u_read_kind.rd_ptr_r + 3'(ar_open_r))];
 
   // Soft reset
   a_srst_state:
-  assert property (@(posedge i_clk) !armed_r
-    || (u_srst.quiesce_r == (2'(u_srst.state_r) != SRST_IDLE)
-        && u_srst.clear_r == (2'(u_srst.state_r) == SRST_CLEAR)));
+  assert property (@(posedge i_clk) !armed
+    || (u_env.u_srst.quiesce_r == (2'(u_env.u_srst.state_r) != SRST_IDLE)
+        && u_env.u_srst.clear_r == (2'(u_env.u_srst.state_r) == SRST_CLEAR)));
   a_srst_idle :
-  assert property (@(posedge i_clk) !armed_r || 2'(u_srst.state_r) != SRST_CLEAR
-    || (u_dut.u_axi.rd_out_r == '0 && u_dut.u_axi.wr_out_r == '0 && wl_open_r == '0));
+  assert property (@(posedge i_clk) !armed || 2'(u_env.u_srst.state_r) != SRST_CLEAR
+    || (u_env.u_dut.u_axi.rd_out_r == '0 && u_env.u_dut.u_axi.wr_out_r == '0 && wl_open_r == '0));
 
   // Burst counts
   a_rd_count :
-  assert property (@(posedge i_clk) !armed_r
-    || (32'(u_dut.u_axi.rd_out_r) == 32'(ar_open_r) + 32'(u_dut.u_axi.ar_valid_r)
-        && u_dut.u_axi.rd_out_r <= 4'(MAX_OUT) && 4'(u_dut.u_axi.u_read_kind.count_r) == u_dut.u_axi.rd_out_r
-        && u_dut.u_axi.u_read_kind.wr_ptr_r == 3'(u_dut.u_axi.u_read_kind.rd_ptr_r + 3'(u_dut.u_axi.rd_out_r))
+  assert property (@(posedge i_clk) !armed
+    || (32'(u_env.u_dut.u_axi.rd_out_r) == 32'(ar_open_r) + 32'(u_env.u_dut.u_axi.ar_valid_r)
+        && u_env.u_dut.u_axi.rd_out_r <= 4'(MAX_OUT) && 4'(u_env.u_dut.u_axi.u_read_kind.count_r) == u_env.u_dut.u_axi.rd_out_r
+        && u_env.u_dut.u_axi.u_read_kind.wr_ptr_r == 3'(u_env.u_dut.u_axi.u_read_kind.rd_ptr_r + 3'(u_env.u_dut.u_axi.rd_out_r))
         && ar_wr_r == 3'(ar_rd_r + 3'(ar_open_r)) && (ar_open_r != '0 || r_beat_r == '0)));
   a_wr_count :
-  assert property (@(posedge i_clk) !armed_r
-    || (32'(u_dut.u_axi.wr_out_r) == 32'(aw_open_r) + 32'(u_dut.u_axi.aw_valid_r)
-        && u_dut.u_axi.wr_out_r <= 4'(MAX_OUT) && bk_count == u_dut.u_axi.wr_out_r
-        && u_dut.u_axi.u_resp_kind.wr_ptr_r == 3'(u_dut.u_axi.u_resp_kind.rd_ptr_r + 3'(bk_count))
+  assert property (@(posedge i_clk) !armed
+    || (32'(u_env.u_dut.u_axi.wr_out_r) == 32'(aw_open_r) + 32'(u_env.u_dut.u_axi.aw_valid_r)
+        && u_env.u_dut.u_axi.wr_out_r <= 4'(MAX_OUT) && bk_count == u_env.u_dut.u_axi.wr_out_r
+        && u_env.u_dut.u_axi.u_resp_kind.wr_ptr_r == 3'(u_env.u_dut.u_axi.u_resp_kind.rd_ptr_r + 3'(bk_count))
         && aw_wr_r == 3'(aw_rd_r + 3'(aw_open_r))));
   a_awq_ptr :
-  assert property (@(posedge i_clk) !CHECK_DONE || !armed_r
+  assert property (@(posedge i_clk) !CHECK_DONE || !armed
     || (awq_count <= 4'd8
-        && u_dut.u_wr.u_aw_fifo.wr_ptr_r == 3'(u_dut.u_wr.u_aw_fifo.rd_ptr_r + 3'(awq_count))));
+        && u_env.u_dut.u_wr.u_aw_fifo.wr_ptr_r == 3'(u_env.u_dut.u_wr.u_aw_fifo.rd_ptr_r + 3'(awq_count))));
 
   // Write data still to come for granted bursts
   logic [4:0] wq_count;
@@ -637,35 +506,35 @@ module ym_harq_bursts
   logic [2:0] out_count;
   logic [2:0] out_last_cnt;
 
-  assign wq_count = 5'(u_dut.u_wr.u_wq_fifo.count_r);
-  assign out_count = 3'(u_dut.u_wr.u_out_fifo.count_r);
+  assign wq_count = 5'(u_env.u_dut.u_wr.u_wq_fifo.count_r);
+  assign out_count = 3'(u_env.u_dut.u_wr.u_out_fifo.count_r);
 
   always_comb begin
     wq_data_cnt = '0;
     out_last_cnt = '0;
     for (int i = 0; i < 16; i++) begin
       logic [14:0] entry;
-      entry = u_dut.u_wr.u_wq_fifo.mem_r[4'(u_dut.u_wr.u_wq_fifo.rd_ptr_r+4'(i))];
+      entry = u_env.u_dut.u_wr.u_wq_fifo.mem_r[4'(u_env.u_dut.u_wr.u_wq_fifo.rd_ptr_r+4'(i))];
       if (5'(i) < wq_count && !entry[13]) wq_data_cnt += 1'b1;
     end
     for (int i = 0; i < 4; i++) begin
       logic [AXI_DATA_W:0] beat;
-      beat = u_dut.u_wr.u_out_fifo.mem_r[2'(u_dut.u_wr.u_out_fifo.rd_ptr_r+2'(i))];
+      beat = u_env.u_dut.u_wr.u_out_fifo.mem_r[2'(u_env.u_dut.u_wr.u_out_fifo.rd_ptr_r+2'(i))];
       if (3'(i) < out_count && beat[AXI_DATA_W]) out_last_cnt += 1'b1;
     end
   end
 
   a_w_pending :
-  assert property (@(posedge i_clk) !armed_r
-    || (32'(u_dut.u_axi.wr_out_r) == 32'(wl_open_r) + 32'(wq_data_cnt) + 32'(out_last_cnt)
-                               + 32'(u_dut.u_wr.rd_inflight_r && u_dut.u_wr.rd_last_r)
-        && wq_count <= 5'd16 && 32'(out_count) + 32'(u_dut.u_wr.rd_inflight_r) <= 4
-        && u_dut.u_wr.u_wq_fifo.wr_ptr_r == 4'(u_dut.u_wr.u_wq_fifo.rd_ptr_r + 4'(wq_count))
-        && u_dut.u_wr.u_out_fifo.wr_ptr_r == 2'(u_dut.u_wr.u_out_fifo.rd_ptr_r + 2'(out_count))));
+  assert property (@(posedge i_clk) !armed
+    || (32'(u_env.u_dut.u_axi.wr_out_r) == 32'(wl_open_r) + 32'(wq_data_cnt) + 32'(out_last_cnt)
+                               + 32'(u_env.u_dut.u_wr.rd_inflight_r && u_env.u_dut.u_wr.rd_last_r)
+        && wq_count <= 5'd16 && 32'(out_count) + 32'(u_env.u_dut.u_wr.rd_inflight_r) <= 4
+        && u_env.u_dut.u_wr.u_wq_fifo.wr_ptr_r == 4'(u_env.u_dut.u_wr.u_wq_fifo.rd_ptr_r + 4'(wq_count))
+        && u_env.u_dut.u_wr.u_out_fifo.wr_ptr_r == 2'(u_env.u_dut.u_wr.u_out_fifo.rd_ptr_r + 2'(out_count))));
 
   // Transport blocks against slots
   a_slot_count :
-  assert property (@(posedge i_clk) !CHECK_DONE || !armed_r
+  assert property (@(posedge i_clk) !CHECK_DONE || !armed
     || (tb_count_r == CNT_W'(slot_valid[0]) + CNT_W'(slot_valid[1])
         && alloc_ptr == seq_r[0]
         && (tb_count_r == '0 || (tb_vld_r[0] && tb_seq_r[0][0] == done_ptr && slot_valid[done_ptr]))
@@ -692,14 +561,14 @@ module ym_harq_bursts
   end
 
   a_entries :
-  assert property (@(posedge i_clk) !CHECK_DONE || !armed_r || (&entry_ok && &own_ok && &own_cnt_ok
+  assert property (@(posedge i_clk) !CHECK_DONE || !armed || (&entry_ok && &own_ok && &own_cnt_ok
     && (tb_vld_r != 2'b11 || tb_harq_r != 2'b11 || tb_addr_r[0] == tb_addr_r[1]
         || tb_addr_r[0][REGION_HI:REGION_LO] != tb_addr_r[1][REGION_HI:REGION_LO])));
   a_settled :
-  assert property (@(posedge i_clk) !CHECK_DONE || !armed_r
+  assert property (@(posedge i_clk) !CHECK_DONE || !armed
     || ((slot_settled & ~slot_valid) == '0
         && (slot_hdr_done & ~slot_settled) == '0
-        && (!u_dut.u_hdr_rd.hdr_req_r || slot_settled[u_dut.u_hdr_rd.hdr_slot_r])));
+        && (!u_env.u_dut.u_hdr_rd.hdr_req_r || slot_settled[u_env.u_dut.u_hdr_rd.hdr_slot_r])));
 
   // Per-slot write bookkeeping matches the bursts in flight
   logic [1:0] slot_book_ok;
@@ -719,26 +588,26 @@ module ym_harq_bursts
   end
 
   a_slot_book :
-  assert property (@(posedge i_clk) !CHECK_DONE || !armed_r || (&slot_book_ok && !bk_kind_bad));
+  assert property (@(posedge i_clk) !CHECK_DONE || !armed || (&slot_book_ok && !bk_kind_bad));
 
   // Addresses on the way to the AR and AW channels
   a_aw_region :
-  assert property (@(posedge i_clk) !CHECK_DONE || !armed_r || !u_dut.u_axi.aw_valid_r
+  assert property (@(posedge i_clk) !CHECK_DONE || !armed || !u_env.u_dut.u_axi.aw_valid_r
     || (slot_valid[bk_tail[0]] && slot_harq[bk_tail[0]] && region_of(
-      u_dut.u_axi.aw_beat_r, bk_tail[0]
+      u_env.u_dut.u_axi.aw_beat_r, bk_tail[0]
   )));
   a_hw_region :
-  assert property (@(posedge i_clk) !CHECK_DONE || !armed_r || !u_dut.u_commit.hw_req_r
-    || (slot_valid[u_dut.u_commit.hw_slot_r] && slot_harq[u_dut.u_commit.hw_slot_r]
-        && slot_hdr_done[u_dut.u_commit.hw_slot_r]
+  assert property (@(posedge i_clk) !CHECK_DONE || !armed || !u_env.u_dut.u_commit.hw_req_r
+    || (slot_valid[u_env.u_dut.u_commit.hw_slot_r] && slot_harq[u_env.u_dut.u_commit.hw_slot_r]
+        && slot_hdr_done[u_env.u_dut.u_commit.hw_slot_r]
         && region_of(
-      u_dut.u_commit.hw_beat_r, u_dut.u_commit.hw_slot_r
+      u_env.u_dut.u_commit.hw_beat_r, u_env.u_dut.u_commit.hw_slot_r
   )));
   a_hr_region :
-  assert property (@(posedge i_clk) !CHECK_DONE || !armed_r || !u_dut.u_hdr_rd.hdr_req_r
-    || (slot_valid[u_dut.u_hdr_rd.hdr_slot_r] && slot_harq[u_dut.u_hdr_rd.hdr_slot_r]
+  assert property (@(posedge i_clk) !CHECK_DONE || !armed || !u_env.u_dut.u_hdr_rd.hdr_req_r
+    || (slot_valid[u_env.u_dut.u_hdr_rd.hdr_slot_r] && slot_harq[u_env.u_dut.u_hdr_rd.hdr_slot_r]
         && region_of(
-      u_dut.u_hdr_rd.hdr_rd_beat_r, u_dut.u_hdr_rd.hdr_slot_r
+      u_env.u_dut.u_hdr_rd.hdr_rd_beat_r, u_env.u_dut.u_hdr_rd.hdr_slot_r
   )));
 
   // Busy rule: the younger of two blocks on one buffer has not started
@@ -752,27 +621,27 @@ module ym_harq_bursts
     rk_cnt[1] = '0;
     for (int i = 0; i < MAX_OUT; i++) begin
       logic [1:0] entry;
-      entry = u_dut.u_axi.u_read_kind.mem_r[3'(u_dut.u_axi.u_read_kind.rd_ptr_r + 3'(i))];
+      entry = u_env.u_dut.u_axi.u_read_kind.mem_r[3'(u_env.u_dut.u_axi.u_read_kind.rd_ptr_r + 3'(i))];
       rk_ok[i] = 1'b1;
-      if (4'(i) < 4'(u_dut.u_axi.rd_out_r)) begin
+      if (4'(i) < 4'(u_env.u_dut.u_axi.rd_out_r)) begin
         if (entry[1]) rk_cnt[entry[0]] += 1'b1;
         rk_ok[i] = !entry[1]
                    || (slot_valid[entry[0]] && slot_harq[entry[0]] && slot_settled[entry[0]]
-                       && !slot_hdr_done[entry[0]] && entry[0] == u_dut.u_hdr_rd.hdr_ptr_r);
+                       && !slot_hdr_done[entry[0]] && entry[0] == u_env.u_dut.u_hdr_rd.hdr_ptr_r);
       end
     end
   end
 
   a_rk_entries :
-  assert property (@(posedge i_clk) !CHECK_DONE || !armed_r || &rk_ok);
+  assert property (@(posedge i_clk) !CHECK_DONE || !armed || &rk_ok);
 
   assign young = !done_ptr;
   assign shared = tb_count_r == CNT_W'(2) && tb_harq_r == 2'b11 && tb_addr_r[0] == tb_addr_r[1];
 
   a_busy:
-  assert property (@(posedge i_clk) !CHECK_DONE || !armed_r || !shared
+  assert property (@(posedge i_clk) !CHECK_DONE || !armed || !shared
     || (!slot_hdr_done[young] && slot_hdr_issued[young] == '0 && rk_cnt[young] == '0
-        && !(u_dut.u_hdr_rd.hdr_req_r && u_dut.u_hdr_rd.hdr_slot_r == young)));
+        && !(u_env.u_dut.u_hdr_rd.hdr_req_r && u_env.u_dut.u_hdr_rd.hdr_slot_r == young)));
 
   // Nothing of a slot moves before its header read is done
   logic [1:0] slot_quiet_ok;
@@ -781,13 +650,13 @@ module ym_harq_bursts
     for (int g = 0; g < 2; g++) begin
       slot_quiet_ok[g] = slot_hdr_done[g]
         || (slot_upd[g] == STEP_NONE && slot_pend[g] == '0 && slot_fin_out[g] == '0
-            && u_dut.u_commit.fin_issued_r[g] == '0 && !slot_cmb_done[g]
-            && !(u_dut.u_commit.hw_req_r && u_dut.u_commit.hw_slot_r == 1'(g)));
+            && u_env.u_dut.u_commit.fin_issued_r[g] == '0 && !slot_cmb_done[g]
+            && !(u_env.u_dut.u_commit.hw_req_r && u_env.u_dut.u_commit.hw_slot_r == 1'(g)));
     end
   end
 
   a_slot_quiet :
-  assert property (@(posedge i_clk) !CHECK_DONE || !armed_r || &slot_quiet_ok);
+  assert property (@(posedge i_clk) !CHECK_DONE || !armed || &slot_quiet_ok);
 
   // Write pipeline from the combine to the write buffer, oldest item first
   localparam int unsigned ITEMS = 4;
@@ -798,22 +667,22 @@ module ym_harq_bursts
   logic comb_slot;
   logic [ITEMS-1:0] item_ok;
 
-  assign item_vld = {u_dut.u_comb.u_wr_skid.skid_valid_r, u_dut.u_comb.u_wr_skid.out_valid_r,
-                     u_dut.u_pack.flush_r, u_dut.u_pack.out_valid_r};
-  assign item_slot = {u_dut.u_comb.u_wr_skid.skid_data_r[1], u_dut.u_comb.u_wr_skid.out_data_r[1],
-                      u_dut.u_pack.flush_slot_r, u_dut.u_pack.out_slot_r};
-  assign item_marker = {u_dut.u_comb.u_wr_skid.skid_data_r[0], u_dut.u_comb.u_wr_skid.out_data_r[0],
-                        1'b0, u_dut.u_pack.out_marker_r};
-  assign comb_busy = u_dut.u_seq.cmb_busy_r;
-  assign comb_slot = u_dut.u_seq.cmb_ptr_r;
+  assign item_vld = {u_env.u_dut.u_comb.u_wr_skid.skid_valid_r, u_env.u_dut.u_comb.u_wr_skid.out_valid_r,
+                     u_env.u_dut.u_pack.flush_r, u_env.u_dut.u_pack.out_valid_r};
+  assign item_slot = {u_env.u_dut.u_comb.u_wr_skid.skid_data_r[1], u_env.u_dut.u_comb.u_wr_skid.out_data_r[1],
+                      u_env.u_dut.u_pack.flush_slot_r, u_env.u_dut.u_pack.out_slot_r};
+  assign item_marker = {u_env.u_dut.u_comb.u_wr_skid.skid_data_r[0], u_env.u_dut.u_comb.u_wr_skid.out_data_r[0],
+                        1'b0, u_env.u_dut.u_pack.out_marker_r};
+  assign comb_busy = u_env.u_dut.u_seq.cmb_busy_r;
+  assign comb_slot = u_env.u_dut.u_seq.cmb_ptr_r;
 
   always_comb begin
     for (int i = 0; i < ITEMS; i++) begin
       item_ok[i] = !item_vld[i]
         || (slot_valid[item_slot[i]] && slot_harq[item_slot[i]] && slot_hdr_done[item_slot[i]]
             && !slot_cmb_done[item_slot[i]]
-            && (u_dut.u_seq.cmb_passed_r[item_slot[i]] || (comb_busy && comb_slot == item_slot[i]))
-            && (!item_marker[i] || u_dut.u_seq.cmb_passed_r[item_slot[i]]));
+            && (u_env.u_dut.u_seq.cmb_passed_r[item_slot[i]] || (comb_busy && comb_slot == item_slot[i]))
+            && (!item_marker[i] || u_env.u_dut.u_seq.cmb_passed_r[item_slot[i]]));
       // A marker has nothing of its slot behind it
       if (item_vld[i] && item_marker[i]) begin
         if (comb_busy && comb_slot == item_slot[i]) item_ok[i] = 1'b0;
@@ -825,26 +694,26 @@ module ym_harq_bursts
   end
 
   a_items :
-  assert property (@(posedge i_clk) !CHECK_DONE || !armed_r || &item_ok);
+  assert property (@(posedge i_clk) !CHECK_DONE || !armed || &item_ok);
   a_comb :
-  assert property (@(posedge i_clk) !CHECK_DONE || !armed_r
-    || ((2'(u_dut.u_comb.state_r) != COMB_IDLE) == comb_busy
+  assert property (@(posedge i_clk) !CHECK_DONE || !armed
+    || ((2'(u_env.u_dut.u_comb.state_r) != COMB_IDLE) == comb_busy
         && (!comb_busy
-            || (u_dut.u_comb.slot_r == comb_slot && slot_valid[comb_slot]
+            || (u_env.u_dut.u_comb.slot_r == comb_slot && slot_valid[comb_slot]
                 && slot_hdr_done[comb_slot] && !slot_cmb_done[comb_slot]
-                && !u_dut.desc_err_r[comb_slot]
-                && u_dut.u_comb.harq_en_r == u_dut.harq_en_r[comb_slot]
-                && (2'(u_dut.u_comb.state_r) != 2'd3 || u_dut.u_comb.harq_en_r)))));
+                && !u_env.u_dut.desc_err_r[comb_slot]
+                && u_env.u_dut.u_comb.harq_en_r == u_env.u_dut.harq_en_r[comb_slot]
+                && (2'(u_env.u_dut.u_comb.state_r) != 2'd3 || u_env.u_dut.u_comb.harq_en_r)))));
 
   // Stage pointers follow the oldest slot and the stages it has passed
   logic [1:0] cmb_passed;
 
-  assign cmb_passed = u_dut.u_seq.cmb_passed_r;
+  assign cmb_passed = u_env.u_dut.u_seq.cmb_passed_r;
 
   a_stages :
-  assert property (@(posedge i_clk) !CHECK_DONE || !armed_r
-    || (u_dut.u_seq.cmb_ptr_r == (done_ptr ^ cmb_passed[0] ^ cmb_passed[1])
-        && u_dut.u_hdr_rd.hdr_ptr_r == (done_ptr ^ slot_hdr_done[0] ^ slot_hdr_done[1])
+  assert property (@(posedge i_clk) !CHECK_DONE || !armed
+    || (u_env.u_dut.u_seq.cmb_ptr_r == (done_ptr ^ cmb_passed[0] ^ cmb_passed[1])
+        && u_env.u_dut.u_hdr_rd.hdr_ptr_r == (done_ptr ^ slot_hdr_done[0] ^ slot_hdr_done[1])
         && (cmb_passed & ~slot_valid) == '0
         && (slot_cmb_done & ~cmb_passed) == '0
         && (cmb_passed & ~slot_hdr_done) == '0
@@ -863,21 +732,21 @@ module ym_harq_bursts
     for (int i = 0; i < MAX_OUT; i++) begin
       logic [1:0] entry;
       logic [4:0] len;
-      entry = u_dut.u_axi.u_read_kind.mem_r[3'(u_dut.u_axi.u_read_kind.rd_ptr_r + 3'(i))];
+      entry = u_env.u_dut.u_axi.u_read_kind.mem_r[3'(u_env.u_dut.u_axi.u_read_kind.rd_ptr_r + 3'(i))];
       len = ar_len_r[3'(ar_rd_r + 3'(i))];
       ar_len_ok[i] = CNT_W'(i) >= ar_open_r || !entry[1]
                      || (len != '0 && len <= 5'd16 && (i != 0 || r_beat_r < len));
       if (CNT_W'(i) < ar_open_r && entry[1]) hdr_out[entry[0]] += 9'(len);
     end
     if (ar_open_r != '0 && rk_head[1]) hdr_out[rk_head[0]] -= 9'(r_beat_r);
-    if (u_dut.u_axi.ar_valid_r && rk_tail[1]) hdr_out[rk_tail[0]] += 9'(u_dut.u_axi.ar_len_r);
+    if (u_env.u_dut.u_axi.ar_valid_r && rk_tail[1]) hdr_out[rk_tail[0]] += 9'(u_env.u_dut.u_axi.ar_len_r);
     for (int g = 0; g < 2; g++) begin
       logic [5:0] beats;
       logic [5:0] issued;
       logic [5:0] rcv;
-      beats = u_dut.hdr_beats_r[g];
-      issued = u_dut.u_hdr_rd.hdr_issued_r[g];
-      rcv = u_dut.u_hdr_rd.hdr_rcv_r[g];
+      beats = u_env.u_dut.hdr_beats_r[g];
+      issued = u_env.u_dut.u_hdr_rd.hdr_issued_r[g];
+      rcv = u_env.u_dut.u_hdr_rd.hdr_rcv_r[g];
       hdr_ok[g] = (slot_valid[g] && slot_harq[g])
         ? (beats >= 6'd2 && beats <= 6'd40 && rcv <= issued && issued <= beats
            && 9'(issued - rcv) == hdr_out[g]
@@ -888,14 +757,14 @@ module ym_harq_bursts
   end
 
   a_headers :
-  assert property (@(posedge i_clk) !CHECK_DONE || !armed_r || &hdr_ok && &ar_len_ok
-    && (!u_dut.u_hdr_rd.hdr_req_r
-        || (u_dut.u_hdr_rd.hdr_slot_r == u_dut.u_hdr_rd.hdr_ptr_r && !slot_hdr_done[u_dut.u_hdr_rd.hdr_slot_r]
-            && u_dut.u_hdr_rd.hdr_rd_len_r != '0 && u_dut.u_hdr_rd.hdr_rd_len_r <= 5'd16
-            && 7'(slot_hdr_issued[u_dut.u_hdr_rd.hdr_slot_r]) + 7'(u_dut.u_hdr_rd.hdr_rd_len_r)
-               <= 7'(slot_hdr_beats[u_dut.u_hdr_rd.hdr_slot_r])))
-    && (!u_dut.u_axi.ar_valid_r || !rk_tail[1]
-        || (u_dut.u_axi.ar_len_r != '0 && u_dut.u_axi.ar_len_r <= 5'd16)));
+  assert property (@(posedge i_clk) !CHECK_DONE || !armed || &hdr_ok && &ar_len_ok
+    && (!u_env.u_dut.u_hdr_rd.hdr_req_r
+        || (u_env.u_dut.u_hdr_rd.hdr_slot_r == u_env.u_dut.u_hdr_rd.hdr_ptr_r && !slot_hdr_done[u_env.u_dut.u_hdr_rd.hdr_slot_r]
+            && u_env.u_dut.u_hdr_rd.hdr_rd_len_r != '0 && u_env.u_dut.u_hdr_rd.hdr_rd_len_r <= 5'd16
+            && 7'(slot_hdr_issued[u_env.u_dut.u_hdr_rd.hdr_slot_r]) + 7'(u_env.u_dut.u_hdr_rd.hdr_rd_len_r)
+               <= 7'(slot_hdr_beats[u_env.u_dut.u_hdr_rd.hdr_slot_r])))
+    && (!u_env.u_dut.u_axi.ar_valid_r || !rk_tail[1]
+        || (u_env.u_dut.u_axi.ar_len_r != '0 && u_env.u_dut.u_axi.ar_len_r <= 5'd16)));
 
   // Header writes: UPDATING once the header is read, then maps and VALID once the data is answered
   localparam logic [1:0] STEP_OK = 2'd2;
@@ -907,14 +776,14 @@ module ym_harq_bursts
   logic wb_ready;
 
   for (genvar g = 0; g < 2; g++) begin : g_fin
-    assign slot_fin_issued[g] = u_dut.u_commit.fin_issued_r[g];
-    assign slot_map_beats[g] = u_dut.map_beats_r[g];
-    assign slot_commit[g] = u_dut.u_commit.commit_r[g];
+    assign slot_fin_issued[g] = u_env.u_dut.u_commit.fin_issued_r[g];
+    assign slot_map_beats[g] = u_env.u_dut.map_beats_r[g];
+    assign slot_commit[g] = u_env.u_dut.u_commit.commit_r[g];
   end
 
   assign wb_ready = slot_valid[done_ptr] && slot_harq[done_ptr] && slot_upd[done_ptr] == STEP_OK
                     && slot_cmb_done[done_ptr] && slot_pend[done_ptr] == '0
-                    && !u_dut.u_commit.wr_err_r[done_ptr];
+                    && !u_env.u_dut.u_commit.wr_err_r[done_ptr];
 
   always_comb begin
     for (int g = 0; g < 2; g++) begin
@@ -925,36 +794,36 @@ module ym_harq_bursts
             || (1'(g) == done_ptr && wb_ready))
         && (slot_commit[g] == STEP_NONE
             || (slot_fin_issued[g] == slot_map_beats[g]
-                && (slot_commit[g] == STEP_ERR) == u_dut.u_commit.fin_err_r[g]
+                && (slot_commit[g] == STEP_ERR) == u_env.u_dut.u_commit.fin_err_r[g]
                 && slot_fin_out[g] == 4'(slot_commit[g] == STEP_OUT)));
     end
   end
 
   a_hdr_writes :
-  assert property (@(posedge i_clk) !CHECK_DONE || !armed_r
+  assert property (@(posedge i_clk) !CHECK_DONE || !armed
     || (&fin_ok
-        && !(u_dut.u_commit.hw_map_r && u_dut.u_commit.hw_commit_r)
-        && (!u_dut.u_commit.hw_req_r || !(u_dut.u_commit.hw_map_r || u_dut.u_commit.hw_commit_r)
-            || (u_dut.u_commit.hw_slot_r == done_ptr && !u_dut.u_commit.done_valid_r && wb_ready))
-        && (!u_dut.u_commit.hw_req_r || !u_dut.u_commit.hw_map_r
-            || (u_dut.u_commit.hw_len_r != '0
-                && 7'(slot_fin_issued[done_ptr]) + 7'(u_dut.u_commit.hw_len_r)
+        && !(u_env.u_dut.u_commit.hw_map_r && u_env.u_dut.u_commit.hw_commit_r)
+        && (!u_env.u_dut.u_commit.hw_req_r || !(u_env.u_dut.u_commit.hw_map_r || u_env.u_dut.u_commit.hw_commit_r)
+            || (u_env.u_dut.u_commit.hw_slot_r == done_ptr && !u_env.u_dut.u_commit.done_valid_r && wb_ready))
+        && (!u_env.u_dut.u_commit.hw_req_r || !u_env.u_dut.u_commit.hw_map_r
+            || (u_env.u_dut.u_commit.hw_len_r != '0
+                && 7'(slot_fin_issued[done_ptr]) + 7'(u_env.u_dut.u_commit.hw_len_r)
                    <= 7'(slot_map_beats[done_ptr])))
-        && (!u_dut.u_commit.hw_req_r || !u_dut.u_commit.hw_commit_r
+        && (!u_env.u_dut.u_commit.hw_req_r || !u_env.u_dut.u_commit.hw_commit_r
             || (slot_fin_issued[done_ptr] == slot_map_beats[done_ptr] && slot_fin_out[done_ptr] == '0
-                && !u_dut.u_commit.fin_err_r[done_ptr] && slot_commit[done_ptr] == STEP_NONE
-                && u_dut.u_commit.hw_len_r == 5'd1))
-        && (!u_dut.u_commit.hw_req_r || u_dut.u_commit.hw_map_r || u_dut.u_commit.hw_commit_r
-            || (slot_upd[u_dut.u_commit.hw_slot_r] == STEP_NONE && u_dut.u_commit.hw_len_r == 5'd1))
-        && (!u_dut.u_commit.done_valid_r || !slot_harq[done_ptr] || slot_upd[done_ptr] != STEP_OK
-            || u_dut.u_commit.wr_err_r[done_ptr]
+                && !u_env.u_dut.u_commit.fin_err_r[done_ptr] && slot_commit[done_ptr] == STEP_NONE
+                && u_env.u_dut.u_commit.hw_len_r == 5'd1))
+        && (!u_env.u_dut.u_commit.hw_req_r || u_env.u_dut.u_commit.hw_map_r || u_env.u_dut.u_commit.hw_commit_r
+            || (slot_upd[u_env.u_dut.u_commit.hw_slot_r] == STEP_NONE && u_env.u_dut.u_commit.hw_len_r == 5'd1))
+        && (!u_env.u_dut.u_commit.done_valid_r || !slot_harq[done_ptr] || slot_upd[done_ptr] != STEP_OK
+            || u_env.u_dut.u_commit.wr_err_r[done_ptr]
             || (slot_fin_issued[done_ptr] == slot_map_beats[done_ptr] && slot_fin_out[done_ptr] == '0
-                && (u_dut.u_commit.fin_err_r[done_ptr] || slot_commit[done_ptr] == STEP_OK)))));
+                && (u_env.u_dut.u_commit.fin_err_r[done_ptr] || slot_commit[done_ptr] == STEP_OK)))));
 
   // The outcome register
   a_done_reg :
-  assert property (@(posedge i_clk) !CHECK_DONE || !armed_r || !u_dut.u_commit.done_valid_r
-    || (slot_valid[done_ptr] && u_dut.u_commit.done_r.tag == slot_tag[done_ptr]
+  assert property (@(posedge i_clk) !CHECK_DONE || !armed || !u_env.u_dut.u_commit.done_valid_r
+    || (slot_valid[done_ptr] && u_env.u_dut.u_commit.done_r.tag == slot_tag[done_ptr]
         && slot_cmb_done[done_ptr]
         && (!slot_harq[done_ptr]
             || (slot_pend[done_ptr] == '0 && slot_fin_out[done_ptr] == '0
@@ -962,8 +831,8 @@ module ym_harq_bursts
 
   // Eight bursts outstanding in each direction are reachable
   c_rd_full :
-  cover property (@(posedge i_clk) armed_r && i_rst_n && ar_open_r == CNT_W'(MAX_OUT));
+  cover property (@(posedge i_clk) armed && i_rst_n && ar_open_r == CNT_W'(MAX_OUT));
   c_wr_full :
-  cover property (@(posedge i_clk) armed_r && i_rst_n && aw_open_r == CNT_W'(MAX_OUT));
+  cover property (@(posedge i_clk) armed && i_rst_n && aw_open_r == CNT_W'(MAX_OUT));
 
 endmodule

@@ -23,12 +23,12 @@ footprint_plain: abc bmc3
 cover: smtbmc yices
 
 [script]
-footprint: read_slang --top ym_harq_footprint -G Z_MAX=16 -G HARQ_COMPAND=1 ym_pkg.sv ym_harq_pkg.sv ym_fifo.sv ym_skid.sv ym_ram_1r1w.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv ym_srst.sv ym_harq_rd.sv ym_harq_wr.sv ym_harq_comb.sv ym_harq_pack.sv ym_harq_unpack.sv ym_harq_axi.sv ym_harq_hdr_rd.sv ym_harq_seq.sv ym_harq_commit.sv ym_harq.sv ym_harq_footprint.sv
-footprint_plain: read_slang --top ym_harq_footprint -G Z_MAX=16 -G HARQ_COMPAND=0 ym_pkg.sv ym_harq_pkg.sv ym_fifo.sv ym_skid.sv ym_ram_1r1w.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv ym_srst.sv ym_harq_rd.sv ym_harq_wr.sv ym_harq_comb.sv ym_harq_pack.sv ym_harq_unpack.sv ym_harq_axi.sv ym_harq_hdr_rd.sv ym_harq_seq.sv ym_harq_commit.sv ym_harq.sv ym_harq_footprint.sv
-cover: read_slang --top ym_harq_footprint -G Z_MAX=16 -G HARQ_COMPAND=1 ym_pkg.sv ym_harq_pkg.sv ym_fifo.sv ym_skid.sv ym_ram_1r1w.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv ym_srst.sv ym_harq_rd.sv ym_harq_wr.sv ym_harq_comb.sv ym_harq_pack.sv ym_harq_unpack.sv ym_harq_axi.sv ym_harq_hdr_rd.sv ym_harq_seq.sv ym_harq_commit.sv ym_harq.sv ym_harq_footprint.sv
+footprint: read_slang --top ym_harq_footprint -G Z_MAX=16 -G HARQ_COMPAND=1 ym_pkg.sv ym_harq_pkg.sv ym_fifo.sv ym_skid.sv ym_ram_1r1w.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv ym_srst.sv ym_harq_rd.sv ym_harq_wr.sv ym_harq_comb.sv ym_harq_pack.sv ym_harq_unpack.sv ym_harq_axi.sv ym_harq_hdr_rd.sv ym_harq_seq.sv ym_harq_commit.sv ym_harq.sv ym_harq_formal_env.sv ym_harq_footprint.sv
+footprint_plain: read_slang --top ym_harq_footprint -G Z_MAX=16 -G HARQ_COMPAND=0 ym_pkg.sv ym_harq_pkg.sv ym_fifo.sv ym_skid.sv ym_ram_1r1w.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv ym_srst.sv ym_harq_rd.sv ym_harq_wr.sv ym_harq_comb.sv ym_harq_pack.sv ym_harq_unpack.sv ym_harq_axi.sv ym_harq_hdr_rd.sv ym_harq_seq.sv ym_harq_commit.sv ym_harq.sv ym_harq_formal_env.sv ym_harq_footprint.sv
+cover: read_slang --top ym_harq_footprint -G Z_MAX=16 -G HARQ_COMPAND=1 ym_pkg.sv ym_harq_pkg.sv ym_fifo.sv ym_skid.sv ym_ram_1r1w.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv ym_srst.sv ym_harq_rd.sv ym_harq_wr.sv ym_harq_comb.sv ym_harq_pack.sv ym_harq_unpack.sv ym_harq_axi.sv ym_harq_hdr_rd.sv ym_harq_seq.sv ym_harq_commit.sv ym_harq.sv ym_harq_formal_env.sv ym_harq_footprint.sv
 prep -top ym_harq_footprint
 # Free the data path: every RAM read, the stored maps of the header included, is a free value
-cutpoint w:u_dut.u_stored_map.o_rdata w:u_dut.u_new_map.o_rdata w:u_dut.u_rd.u_rdb.o_rdata w:u_dut.u_wr.u_wb.o_rdata
+cutpoint w:u_env.u_dut.u_stored_map.o_rdata w:u_env.u_dut.u_new_map.o_rdata w:u_env.u_dut.u_rd.u_rdb.o_rdata w:u_env.u_dut.u_wr.u_wb.o_rdata
 opt_clean
 memory_map
 opt -fast
@@ -57,4 +57,5 @@ rtl/front/ym_harq_hdr_rd.sv
 rtl/front/ym_harq_seq.sv
 rtl/front/ym_harq_commit.sv
 rtl/front/ym_harq.sv
+formal/ym_harq_formal_env.sv
 formal/ym_harq_footprint.sv

@@ -41,204 +41,73 @@ module ym_harq_footprint
   localparam int unsigned BEAT_W = AXI_ADDR_W - 6;
   localparam int unsigned FOOT_W = 20;
 
-  logic srst_quiesce;
+  // Unit under proof and its environment
+  logic armed;
   logic srst_clear;
-  logic srst_active;
-  logic axi_idle;
-
-  logic tb_harq_ready;
-  logic drain_blk_ready;
-  logic drain_word_ready;
-  logic ch_blk_valid;
-  ym_blk_t ch_blk;
-  logic ch_word_valid;
-  ym_word_t ch_word;
-  logic harq_done_valid;
-  ym_tb_done_t harq_done;
-
   logic awvalid;
-  logic [AXI_ID_W-1:0] awid;
   logic [AXI_ADDR_W-1:0] awaddr;
   logic [AXI_LEN_W-1:0] awlen;
-  logic [2:0] awsize;
-  logic [1:0] awburst;
-  logic [3:0] awcache;
-  logic [2:0] awprot;
-  logic wvalid;
-  logic [AXI_DATA_W-1:0] wdata;
-  logic [AXI_STRB_W-1:0] wstrb;
-  logic wlast;
-  logic bready;
   logic arvalid;
-  logic [AXI_ID_W-1:0] arid;
   logic [AXI_ADDR_W-1:0] araddr;
   logic [AXI_LEN_W-1:0] arlen;
-  logic [2:0] arsize;
-  logic [1:0] arburst;
-  logic [3:0] arcache;
-  logic [2:0] arprot;
-  logic rready;
-
-  ym_srst u_srst (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_request(i_srst_request),
-    .i_own_idle(i_other_idle),
-    .i_axi_idle(axi_idle),
-    .o_srst_quiesce(srst_quiesce),
-    .o_srst_clear(srst_clear),
-    .o_active(srst_active)
-  );
-
-  ym_harq #(
-    .Z_MAX(Z_MAX),
-    .HARQ_COMPAND(HARQ_COMPAND)
-  ) u_dut (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_srst_quiesce(srst_quiesce),
-    .i_srst_clear(srst_clear),
-    .o_axi_idle(axi_idle),
-    .i_tb_harq_valid(i_tb_harq_valid),
-    .o_tb_harq_ready(tb_harq_ready),
-    .i_tb_harq(i_tb_harq),
-    .i_drain_blk_valid(i_drain_blk_valid),
-    .o_drain_blk_ready(drain_blk_ready),
-    .i_drain_blk(i_drain_blk),
-    .i_drain_word_valid(i_drain_word_valid),
-    .o_drain_word_ready(drain_word_ready),
-    .i_drain_word(i_drain_word),
-    .o_ch_blk_valid(ch_blk_valid),
-    .i_ch_blk_ready(i_ch_blk_ready),
-    .o_ch_blk(ch_blk),
-    .o_ch_word_valid(ch_word_valid),
-    .i_ch_word_ready(i_ch_word_ready),
-    .o_ch_word(ch_word),
-    .o_harq_done_valid(harq_done_valid),
-    .i_harq_done_ready(i_harq_done_ready),
-    .o_harq_done(harq_done),
-    .o_m_axi_harq_awvalid(awvalid),
-    .i_m_axi_harq_awready(i_m_axi_harq_awready),
-    .o_m_axi_harq_awid(awid),
-    .o_m_axi_harq_awaddr(awaddr),
-    .o_m_axi_harq_awlen(awlen),
-    .o_m_axi_harq_awsize(awsize),
-    .o_m_axi_harq_awburst(awburst),
-    .o_m_axi_harq_awcache(awcache),
-    .o_m_axi_harq_awprot(awprot),
-    .o_m_axi_harq_wvalid(wvalid),
-    .i_m_axi_harq_wready(i_m_axi_harq_wready),
-    .o_m_axi_harq_wdata(wdata),
-    .o_m_axi_harq_wstrb(wstrb),
-    .o_m_axi_harq_wlast(wlast),
-    .i_m_axi_harq_bvalid(i_m_axi_harq_bvalid),
-    .o_m_axi_harq_bready(bready),
-    .i_m_axi_harq_bid(i_m_axi_harq_bid),
-    .i_m_axi_harq_bresp(i_m_axi_harq_bresp),
-    .o_m_axi_harq_arvalid(arvalid),
-    .i_m_axi_harq_arready(i_m_axi_harq_arready),
-    .o_m_axi_harq_arid(arid),
-    .o_m_axi_harq_araddr(araddr),
-    .o_m_axi_harq_arlen(arlen),
-    .o_m_axi_harq_arsize(arsize),
-    .o_m_axi_harq_arburst(arburst),
-    .o_m_axi_harq_arcache(arcache),
-    .o_m_axi_harq_arprot(arprot),
-    .i_m_axi_harq_rvalid(i_m_axi_harq_rvalid),
-    .o_m_axi_harq_rready(rready),
-    .i_m_axi_harq_rid(i_m_axi_harq_rid),
-    .i_m_axi_harq_rdata(i_m_axi_harq_rdata),
-    .i_m_axi_harq_rresp(i_m_axi_harq_rresp),
-    .i_m_axi_harq_rlast(i_m_axi_harq_rlast)
-  );
-
-  // Reset in the first cycle
-  logic init_r = 1'b1;
-  logic armed_r = 1'b0;
-
-  always_ff @(posedge i_clk) begin
-    init_r <= 1'b0;
-    armed_r <= armed_r || !i_rst_n;
-  end
-
-  assume property (@(posedge i_clk) !init_r || !i_rst_n);
-  assume property (@(posedge i_clk) !i_srst_request || !srst_active);
-
-  // Handshakes
   logic tb_take;
   logic done_take;
   logic ar_take;
   logic r_take;
   logic r_last_take;
   logic aw_take;
-  logic w_take;
   logic w_last_take;
   logic b_take;
 
-  assign tb_take = i_tb_harq_valid && tb_harq_ready;
-  assign done_take = harq_done_valid && i_harq_done_ready;
-  assign ar_take = arvalid && i_m_axi_harq_arready;
-  assign r_take = i_m_axi_harq_rvalid && rready;
-  assign r_last_take = r_take && i_m_axi_harq_rlast;
-  assign aw_take = awvalid && i_m_axi_harq_awready;
-  assign w_take = wvalid && i_m_axi_harq_wready;
-  assign w_last_take = w_take && wlast;
-  assign b_take = i_m_axi_harq_bvalid && bready;
+  ym_harq_formal_env #(
+    .Z_MAX(Z_MAX),
+    .HARQ_COMPAND(HARQ_COMPAND)
+  ) u_env (
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_srst_request(i_srst_request),
+    .i_other_idle(i_other_idle),
+    .i_tb_harq_valid(i_tb_harq_valid),
+    .i_tb_harq(i_tb_harq),
+    .i_drain_blk_valid(i_drain_blk_valid),
+    .i_drain_blk(i_drain_blk),
+    .i_drain_word_valid(i_drain_word_valid),
+    .i_drain_word(i_drain_word),
+    .i_ch_blk_ready(i_ch_blk_ready),
+    .i_ch_word_ready(i_ch_word_ready),
+    .i_harq_done_ready(i_harq_done_ready),
+    .i_m_axi_harq_awready(i_m_axi_harq_awready),
+    .i_m_axi_harq_wready(i_m_axi_harq_wready),
+    .i_m_axi_harq_bvalid(i_m_axi_harq_bvalid),
+    .i_m_axi_harq_bid(i_m_axi_harq_bid),
+    .i_m_axi_harq_bresp(i_m_axi_harq_bresp),
+    .i_m_axi_harq_arready(i_m_axi_harq_arready),
+    .i_m_axi_harq_rvalid(i_m_axi_harq_rvalid),
+    .i_m_axi_harq_rid(i_m_axi_harq_rid),
+    .i_m_axi_harq_rdata(i_m_axi_harq_rdata),
+    .i_m_axi_harq_rresp(i_m_axi_harq_rresp),
+    .i_m_axi_harq_rlast(i_m_axi_harq_rlast),
+    .o_init(),
+    .o_armed(armed),
+    .o_srst_clear(srst_clear),
+    .o_harq_done_valid(),
+    .o_harq_done(),
+    .o_awvalid(awvalid),
+    .o_awaddr(awaddr),
+    .o_awlen(awlen),
+    .o_arvalid(arvalid),
+    .o_araddr(araddr),
+    .o_arlen(arlen),
+    .o_tb_take(tb_take),
+    .o_done_take(done_take),
+    .o_ar_take(ar_take),
+    .o_r_take(r_take),
+    .o_r_last_take(r_last_take),
+    .o_aw_take(aw_take),
+    .o_w_last_take(w_last_take),
+    .o_b_take(b_take)
+  );
 
-  // Unit channels: valid held until taken, with stable contents
-  typedef struct packed {
-    logic desc_err;
-    logic harq_acc_err;
-    logic harq_en;
-    logic compand;
-    logic bg2;
-    logic ndi;
-    logic harq_flush;
-    logic [CB_IDX_W-1:0] num_cb;
-    logic [ZC_W-1:0] zc;
-    logic [TAG_W-1:0] tag;
-    logic [AXI_ADDR_W-1:0] harq_addr;
-  } tb_used_t;
-
-  tb_used_t tb_used;
-  tb_used_t tb_held_r;
-  logic tb_wait_r;
-  logic blk_wait_r;
-  logic word_wait_r;
-  logic [CB_COLS-1:0] rx_map_held_r;
-
-  assign tb_used = '{
-          desc_err: i_tb_harq.desc_err,
-          harq_acc_err: i_tb_harq.harq_acc_err,
-          harq_en: i_tb_harq.job.harq_en,
-          compand: i_tb_harq.job.compand,
-          bg2: i_tb_harq.job.bg2,
-          ndi: i_tb_harq.job.ndi,
-          harq_flush: i_tb_harq.job.harq_flush,
-          num_cb: i_tb_harq.num_cb,
-          zc: i_tb_harq.zc,
-          tag: i_tb_harq.job.tag,
-          harq_addr: i_tb_harq.job.harq_addr
-      };
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || srst_clear) begin
-      tb_wait_r <= 1'b0;
-      blk_wait_r <= 1'b0;
-      word_wait_r <= 1'b0;
-    end else begin
-      tb_wait_r <= i_tb_harq_valid && !tb_harq_ready;
-      blk_wait_r <= i_drain_blk_valid && !drain_blk_ready;
-      word_wait_r <= i_drain_word_valid && !drain_word_ready;
-    end
-    tb_held_r <= tb_used;
-    rx_map_held_r <= i_drain_blk.rx_map;
-  end
-
-  assume property (@(posedge i_clk) !tb_wait_r || (i_tb_harq_valid && tb_used == tb_held_r));
-  assume property (@(posedge i_clk) !blk_wait_r
-    || (i_drain_blk_valid && i_drain_blk.rx_map == rx_map_held_r));
-  assume property (@(posedge i_clk) !word_wait_r || i_drain_word_valid);
 
   // Write bursts and last data beats not yet answered
   logic [CNT_W-1:0] aw_open_r;
@@ -353,10 +222,10 @@ module ym_harq_footprint
   logic aw_slot_r;
 
   always_ff @(posedge i_clk) begin
-    if (u_dut.u_axi.ar_hdr_grant) ar_slot_r <= u_dut.hr_slot;
-    else if (u_dut.u_axi.ar_data_grant) ar_slot_r <= u_dut.rd_ptr;
-    if (u_dut.u_axi.aw_hdr_grant) aw_slot_r <= u_dut.hw_slot;
-    else if (u_dut.u_axi.aw_data_grant) aw_slot_r <= u_dut.awd_slot;
+    if (u_env.u_dut.u_axi.ar_hdr_grant) ar_slot_r <= u_env.u_dut.hr_slot;
+    else if (u_env.u_dut.u_axi.ar_data_grant) ar_slot_r <= u_env.u_dut.rd_ptr;
+    if (u_env.u_dut.u_axi.aw_hdr_grant) aw_slot_r <= u_env.u_dut.hw_slot;
+    else if (u_env.u_dut.u_axi.aw_data_grant) aw_slot_r <= u_env.u_dut.awd_slot;
   end
 
   // Burst extent in beats
@@ -372,23 +241,23 @@ module ym_harq_footprint
 
   // Every burst lies inside the buffer of the slot that issued it
   a_ar_footprint :
-  assert property (@(posedge i_clk) !armed_r || !i_rst_n || !arvalid
+  assert property (@(posedge i_clk) !armed || !i_rst_n || !arvalid
     || (own_valid_r[ar_slot_r] && ar_first >= own_first_r[ar_slot_r] && ar_end <= own_end_r[ar_slot_r]));
   a_aw_footprint :
-  assert property (@(posedge i_clk) !armed_r || !i_rst_n || !awvalid
+  assert property (@(posedge i_clk) !armed || !i_rst_n || !awvalid
     || (own_valid_r[aw_slot_r] && aw_first >= own_first_r[aw_slot_r] && aw_end <= own_end_r[aw_slot_r]));
 
   // A stored-data read and a header write are reached within the depth
   logic ar_data_r;
 
   always_ff @(posedge i_clk) begin
-    if (u_dut.u_axi.ar_hdr_grant) ar_data_r <= 1'b0;
-    else if (u_dut.u_axi.ar_data_grant) ar_data_r <= 1'b1;
+    if (u_env.u_dut.u_axi.ar_hdr_grant) ar_data_r <= 1'b0;
+    else if (u_env.u_dut.u_axi.ar_data_grant) ar_data_r <= 1'b1;
   end
 
   c_ar_data :
-  cover property (@(posedge i_clk) armed_r && i_rst_n && arvalid && ar_data_r);
+  cover property (@(posedge i_clk) armed && i_rst_n && arvalid && ar_data_r);
   c_aw_header :
-  cover property (@(posedge i_clk) armed_r && i_rst_n && awvalid);
+  cover property (@(posedge i_clk) armed && i_rst_n && awvalid);
 
 endmodule
