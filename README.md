@@ -247,9 +247,9 @@ and the longest single jobs are the Verilator builds and the formal jobs
 | Error rate, BG2 Zc 64 rate 0.32, offset min-sum 2 (the mode for low-rate BG2) | at most 0.3 dB | 0.254 dB (normalized: 0.317 dB, a miss) | `make bler` |
 | Full-size synthesis, every unit at `Z_MAX` 384, worst setup slack at the slow corner | not negative | +24.5 ps to +1,218.6 ps, every unit met (the whole ym_dec +80.8); the encoder's units +29.9 ps (ym_enc_front), +539.3 (ym_enc_in), +24.5 (ym_enc_core, with its circulant table kept apart for the equivalence proof; +533.7 flattened), +888.8 (ym_enc_rm), +1,082.8 (ym_enc_out), the arbiters +1,048.9 (read) and +1,218.6 (write, five sources), the changed ym_out +745.0, the partition unit ym_part +317.5 and ym_front +471.9 and ym_harq +244.3 with the window check, and ym_rrec +406.5 and ym_soft +442.3 on the shared rate-matching modules | `make synth` |
 | Layout at `Z_MAX` 96: routed, no DRC, no negative setup (WC) or hold (BC) slack, equivalent | every block | every block passes; the new ym_enc_front (+821.0 / +17.2 ps), ym_enc_in, ym_enc_core (+1,076.8 / +17.4 ps, proved with its circulant table as a black box and the table checked at every address), ym_enc_rm, ym_enc_out and ym_host_rd_arb and the changed ym_out, ym_soft, ym_host_wr_arb, ym_front (+1,054.9 / +18.6 ps), ym_harq and ym_sched laid out again and pass, ym_front and ym_enc_front last after their completion writers came to share the ring write, and ym_rrec (+878.6 / +20.0 ps), ym_soft (+524.9 / +12.5 ps) and ym_enc_rm (+1,165.1 / +15.3 ps) last on the shared rate-matching modules, and the new ym_part (+612.5 / +29.3 ps) and ym_front (+862.9 / +21.9 ps) and ym_harq (+865.8 / +13.3 ps) with the window check (`syn/README.rst`) | `make pnr PNR_BLOCKS=<block>` |
-| Timing report of the whole two-core `Z_MAX` 96 netlist with the encoder (synthesis, with the fan-outs that synthesis leaves to layout) | no negative path | +162.0 ps (estimate +7 ps), worst path in the stream alignment of ym_ingress | `make resetx` (builds the netlist) |
-| Reset of the two-core `Z_MAX` 96 netlist with the encoder from X: every valid, ready, last and interrupt output known | pass | pass | `make resetx` |
-| `enc_smoke` and `smoke_bg1` on the two-core `Z_MAX` 96 netlist with the encoder, from a random start state, and from X | pass | `enc_smoke` and `smoke_bg1` pass from a random start state on the present netlist; both from X passed on the netlist before the completion writers came to share the ring write, and were not repeated | `make gls GLS_CASE=enc_smoke`, `make gls`, `make gls GLS_START=x` |
+| Timing report of the whole two-core `Z_MAX` 96 netlist with the encoder and the HARQ windows (synthesis, with the fan-outs that synthesis leaves to layout) | no negative path | -36.0 ps, a miss (estimate +29.9 ps), on a path from the stream alignment of ym_ingress into its beat skid buffer; 1,390,159 cells (see Known issues) | `make resetx` (builds the netlist) |
+| Reset of the two-core `Z_MAX` 96 netlist with the encoder and the HARQ windows from X: every valid, ready, last and interrupt output known | pass | pass | `make resetx` |
+| `enc_smoke` and `smoke_bg1` on that netlist, from a random start state, and from X | pass | `smoke_bg1` from a random start state and from X, and `enc_smoke` from X, pass; `enc_smoke` from a random start state was still running at the stop and is not counted (it passed on the netlist before the HARQ windows) | `make gls`, `make gls GLS_START=x`, `make gls GLS_CASE=enc_smoke GLS_START=x` |
 
 The per-unit synthesis and layout figures are in `syn/README.rst`. The error
 rate runs, their frame counts and the split of the loss into the algorithm's
@@ -287,6 +287,11 @@ core, whose decoder model is unchanged.
   assertion and model comparison that the simulator's run checks (see
   Building and testing), and the simulator runs them only in `make test`,
   apart from the three cases that mutants are run against.
+- The timing report of the whole two-core `Z_MAX` 96 netlist shows -36.0 ps
+  (estimate +29.9 ps) on a path from the stream alignment of ym_ingress to
+  its beat skid buffer, which the earlier netlist of this release, before
+  the HARQ windows, met by +162.0 ps. ym_ingress is unchanged and meets in
+  its own synthesis and layout. The path was not worked on.
 - The window check adds a stage to the front end: a transport-block record
   with `harq_en` reaches the per-unit queues 3 cycles later than in release
   1.4, and one without it 1 cycle later, so the first transport block after
