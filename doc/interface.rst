@@ -672,7 +672,7 @@ A descriptor is illegal when any of these holds:
 * ``qm`` is not 1, 2, 4, 6 or 8, or ``nl`` is not 1 to 4;
 * ``tbs`` is 0 or not a multiple of 8;
 * no lifting size gives Kb Zc >= K', or Zc exceeds ``Z_MAX``;
-* BG2 with K' above 3840, B' not a multiple of C, or C above 152;
+* C above 152, B' not a multiple of C, or BG2 with K' above 3840;
 * ``g`` is 0 or not a multiple of ``qm`` ``nl``, or G' = g / (``qm``
   ``nl``) is below C (a block would get E = 0);
 * E above 2^24 - 1;
@@ -1259,9 +1259,11 @@ Decoder cores
 ~~~~~~~~~~~~~
 
 With ``DEC_CORES`` 2 two decoder cores share the code blocks, so two blocks
-can be decoded at the same time. Each block goes to the lower-numbered core
-that is not decoding, and ``PERF_CORE_BLOCKS0`` and ``PERF_CORE_BLOCKS1`` count the blocks
-of each core. Code blocks, output writes and completions are in descriptor
+can be decoded at the same time. Each block goes to the lowest-numbered core
+that holds no channel-buffer side, that is, one that has released the side of
+every block it took, after its last read of the block or after the drain of a
+``soft_en`` block. Such a core may still hold a result for the output unit.
+``PERF_CORE_BLOCKS0`` and ``PERF_CORE_BLOCKS1`` count the blocks of each core. Code blocks, output writes and completions are in descriptor
 order whichever core decodes a block. A core whose block is finished before
 an older block waits until the older block has been taken by the output
 unit. The decoded bits, the iteration count and crc_ok of a block do not

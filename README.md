@@ -233,8 +233,8 @@ and the longest single jobs are the Verilator builds and the formal jobs
 | Encode with every extension row, E = Ncb = 25,344, Qm 8 | at most 352 cycles per code block | 267 | `make test` (`top-enc_throughput_all_ext`) |
 | Both directions at once: decode throughput condition with two cores and encode throughput condition | at most 352 and 128 | 322 and 94 | `make test` (`top-enc_dec_throughput`) |
 | One-block encode job, producer-index write to completion, 120-cycle latency | (no target) | 854 cycles | `make test` (`top-enc_latency`) |
-| Early start: TLAST-to-completion latency saved by one pre-iteration, slow stream, BG1 Zc 256 | at least one iteration (309 cycles) | 353 cycles (585 against 232) | `make test` (`top-early_start_latency`) |
-| Early start: same, BG2 Zc 176 | at least one iteration (219 cycles) | 263 cycles (441 against 178) | `make test` (`top-early_start_latency`) |
+| Early start: TLAST-to-completion latency saved by one pre-iteration, BG1 Zc 256 (A 5600, E 16888, Qm 1, rv 0, error-free LLRs, the stream idle in 70 percent of cycles, 40-cycle memory latency); one iteration is the latency difference of two and one fixed iterations of the same block | at least one iteration (309 cycles) | 353 cycles (585 against 232) | `make test` (`top-early_start_latency`) |
+| Early start: same, BG2 Zc 176 (A 1600, E 8656, the same conditions otherwise) | at least one iteration (219 cycles) | 263 cycles (441 against 178) | `make test` (`top-early_start_latency`) |
 | Top-level cases against the reference model, both builds | all pass | 148 cases, 286 runs in the coverage builds from a random start state (9 encoder cases and one two-core case run in the default build only) and the 3 runs of the mutants' cases in the simulator; every run passed. The 16 new cases (the HARQ windows and a descriptor read waiting behind an encode read) also passed in both builds in the simulator | `make ci` (`vlt-<case>`), `make test` (`top-part_*`, `top-srst_desc_read_behind_enc`) |
 | Planted faults caught | 78, at most 2 waived | 75 killed, 1 proved equivalent, 2 waived | `make mutants` |
 | Line and branch coverage of the RTL, default build and all-out build | 90% each in each build | 98.0% lines, 96.8% branches; all-out 97.0% lines, 95.0% branches | `make coverage` |
