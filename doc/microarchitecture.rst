@@ -219,6 +219,19 @@ supplies it from a register of its own, because a subtraction in front of
 the wide first-stage select was the tightest path of the core. An
 assertion in ym_shift checks the relation for every valid input.
 
+A core keeps the state of two blocks, each under a 1-bit tag that alternates
+from block to block: the block parameters, the c2v records, the flush,
+verdict and budget-stop bits of ym_sched_end and the decided and handed-off
+flags of ym_term. Because ym_term has one hard-decision snapshot, ym_sched
+holds the first circulant of a block's first-iteration last layer at issue
+until the block before it has handed its last column to the output unit. A
+block start takes the tag of the block before the previous one and clears
+that tag's state, so the scheduler starts a block only once the guarded
+circulant of the previous block has left the table stages. The older block
+of the tag is then handed off. The start waits one or two cycles for this
+only when a block ends in its first iteration on a group of at most four
+circulants.
+
 The c2v record store of ym_cnu keeps, per row and lane, min1 and min2 as
 5-bit magnitudes after scaling (0 to 31, the c2v limit), the 5-bit
 slot of idx and the sign of the message to the row's extension column,

@@ -115,9 +115,11 @@ the design.
        without kernel_final: iteration count, CRC flag and every decoded
        information column equal the generator's layered min-sum reference.
        Blocks run back to back and in random order, with soft resets in
-       mid-block and during hand-off and a hard reset in mid-traffic. The
-       cycles of the throughput block and of every BG1 row active are
-       measured.
+       mid-block and during hand-off and a hard reset in mid-traffic. Blocks
+       that end in their first iteration on a last layer of three circulants
+       (``max_iter`` 1, or a budget stop after ``min_iter`` 1) are each
+       followed at once by another block. The cycles of the throughput block
+       and of every BG1 row active are measured.
      - passes
    * - ``unit-ym_front``, ``unit-ym_front_small``
      - Derivation of C, K', Zc, iLS, F, E per block, k0 for every rv and Ncb

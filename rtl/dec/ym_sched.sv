@@ -176,6 +176,7 @@ module ym_sched
     logic iter_max;
     logic early_term;
     logic pre;
+    logic guarded;
   } circ_t;
 
   // Fields of the circulant in each issue slot
@@ -206,6 +207,7 @@ module ym_sched
   logic [SIGN_AW-1:0] iss_sign_r [2];
 
   logic guard;
+  logic guard_ahead;
   logic fire;
   logic rst;
   logic gen_emit;
@@ -240,7 +242,12 @@ module ym_sched
   assign gen_layer_end = gen_emit && (gen_k_r == gen_len - 1'b1);
   assign gen_blk_end = gen_layer_end &&
                        (flush[gen_tag_r] || (gen_last_r && (gen_iter_r == blk_limit)) || budget_stop);
-  assign gen_start = blk_next_valid && !soft_hold && adv &&
+
+  // A start takes the tag of the block before the previous one, whose hand-off only the
+  // previous block's guard checks. Keep the start back while the guarded circulant is still in
+  // the table stages, as it is when a block ends on a layer of three circulants.
+  assign guard_ahead = (rom_valid_r && rom_circ_r.guarded) || (mod_valid_r && mod_circ_r.guarded);
+  assign gen_start = blk_next_valid && !soft_hold && adv && !guard_ahead &&
                      (!gen_active_r || ((gen_blk_end || gen_drop) && !gen_soft_r));
 
 
@@ -480,6 +487,11 @@ module ym_sched
     gen_part[1].first = (gen_k_r == DEG_W'(1));
     gen_part[1].last = (gen_k_r == gen_deg2_r);
     gen_part[1].iter_last = gen_last_r;
+
+    // Mark the first circulant of the first iteration's last layer for the guard
+    gen_circ.guarded = (gen_iter_r == ITER_CNT_W'(1)) &&
+                       ((gen_part[0].act && gen_part[0].first && gen_part[0].iter_last) ||
+                        (gen_part[1].act && gen_part[1].first && gen_part[1].iter_last));
   end
 
   // Pipeline valid bits and shared fields
@@ -543,9 +555,7 @@ module ym_sched
   end
 
   // Hold the first iteration's last layer until the previous result is handed off
-  assign guard = ((iss_part_r[0].act && iss_part_r[0].first && iss_part_r[0].iter_last) ||
-                  (iss_part_r[1].act && iss_part_r[1].first && iss_part_r[1].iter_last)) &&
-                 (iss_circ_r.iter == ITER_CNT_W'(1)) && !i_handed_off[!iss_circ_r.tag];
+  assign guard = iss_circ_r.guarded && !i_handed_off[!iss_circ_r.tag];
 
   assign o_iss_valid = iss_valid_r && !guard;
   assign fire = o_iss_valid && !i_iss_stall;
@@ -674,6 +684,15 @@ module ym_sched
     gen_active_r && !blk_ctx[gen_tag_r].budget_en |-> !budget_stop && !o_stop[gen_tag_r]);
   a_stop_at_boundary :
   assert property (@(posedge i_clk) disable iff (rst) budget_stop |-> gen_blk_end && gen_last_r);
+  // A block start never takes a tag whose older block is not yet handed off, and no block
+  // starts while a guarded circulant of the block before still reads the flag of that tag
+  a_start_handed_off :
+  assert property (@(posedge i_clk) disable iff (rst) gen_start |-> i_handed_off[!gen_tag_r]);
+  a_guard_tag :
+  assert property (@(posedge i_clk) disable iff (rst)
+    (!(rom_valid_r && rom_circ_r.guarded) || (rom_circ_r.tag == gen_tag_r)) &&
+    (!(mod_valid_r && mod_circ_r.guarded) || (mod_circ_r.tag == gen_tag_r)) &&
+    (!(iss_valid_r && iss_circ_r.guarded) || (iss_circ_r.tag == gen_tag_r)));
   // The bound and the comparison follow a new block before its first decision
   logic [2:0] settle_r;
 

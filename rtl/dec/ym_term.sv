@@ -302,6 +302,23 @@ module ym_term
   assign o_busy = (count_r != '0) || crc_busy || (out_state_r != OUT_IDLE) || crc_done;
 
 `ifndef SYNTHESIS
+  // Tags of the layers that stay queued past this cycle
+  logic [1:0] queued_tags;
+
+  always_comb begin
+    queued_tags = '0;
+    for (int n = 0; n < int'(QUEUE_DEPTH); n++) begin
+      logic [QUEUE_W-1:0] index;
+      index = rptr_r + QUEUE_W'(n);
+      if (((QUEUE_W + 1)'(n) < count_r) && !(retire && (n == 0))) queued_tags[queue_r[index].tag] = 1'b1;
+    end
+  end
+
+  // A block start clears the flags of its tag only once the older block of that tag is handed
+  // off and none of its layers is left in the queue
+  a_start_free :
+  assert property (@(posedge i_clk) disable iff (rst)
+    i_blk_start |-> handed_off_r[i_blk_start_tag] && !queued_tags[i_blk_start_tag]);
   // The snapshot is complete before the CRC needs it again
   a_crc_free :
   assert property (@(posedge i_clk) disable iff (rst) iter_end |-> !crc_busy && !crc_done);

@@ -326,6 +326,27 @@ def budget_case_list(z_max):
     return cases
 
 
+def first_iter_case_list(z_max):
+    """Blocks that end in their first iteration on a last layer of three circulants (BG2 row
+    37, or BG1 row 4 after the core rows), with the result after every iteration."""
+    base = dict(offset=0, beta=1, et=0, filler=0, crc="24B", amp=8, sigma=7, pre=0, kfinal=0)
+    cases = []
+
+    def add(**kw):
+        c = dict(base)
+        c.update(kw)
+        if c["zc"] <= z_max:
+            cases.append(c)
+    # max_iter 1 on error-free input, K' 56 at Zc 10
+    add(bg2=1, zc=10, active="all", et=1, max_iter=1, crc="16", filler=44, sigma=0.01, amp=12)
+    # noisy, for a budget stop after min_iter 1
+    add(bg2=1, zc=10, active="all", max_iter=4, crc="16", filler=44, sigma=12)
+    add(bg2=0, zc=16, active=1, et=1, max_iter=1, crc="24A", sigma=5)
+    # a plain block to follow
+    add(bg2=1, zc=20, active=4, max_iter=2, crc="24B", sigma=5)
+    return cases
+
+
 def soft_case_list(z_max):
     """soft_en blocks in both modes. budget is (min_iter, deadline) with deadline "far" or
     "past", or None; a past deadline stops the block after exactly min_iter iterations."""
@@ -445,6 +466,14 @@ def main():
                   "%d crc_ok %d, %d drained columns" % (n, 2 if cfg["bg2"] else 1, cfg["zc"],
                                                        cfg["active"], cfg["et"], cfg["pre"],
                                                        cfg["mode"], cfg["budget"], iters, ok, cols))
+    cases = first_iter_case_list(args.z_max)
+    with open(os.path.join(args.out_dir, "first_iter.txt"), "w") as f:
+        f.write("%d\n" % len(cases))
+        for n, cfg in enumerate(cases):
+            iters, ok = write_case(f, rng, cfg, args.z_max, budget=True)
+            print("first-iteration case %d: bg%d zc %3d active %s et %d max %d -> iterations %d "
+                  "crc_ok %d" % (n, 2 if cfg["bg2"] else 1, cfg["zc"], cfg["active"], cfg["et"],
+                                 cfg["max_iter"], iters, ok))
 
 
 if __name__ == "__main__":

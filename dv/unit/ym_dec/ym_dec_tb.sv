@@ -12,7 +12,7 @@ module ym_dec_tb #(
   localparam int unsigned MAX_BLOCKS = 96;
   localparam int unsigned MAX_SOFT = 16;
   localparam int unsigned NUM_CB_COLS = CB_COLS;
-  localparam int unsigned MAX_BUDGET = 8;
+  localparam int unsigned MAX_BUDGET = 16;
   localparam int unsigned MAX_HISTORY = 10;
   // Largest age of the TIME value behind a budget decision, from the specification
   localparam int unsigned BUDGET_AGE = 8;
@@ -122,8 +122,10 @@ module ym_dec_tb #(
   bit exp_stop [MAX_BLOCKS];
   bit exp_any [MAX_BLOCKS];
 
-  // Budget blocks with their result after every iteration
+  // Budget blocks with their result after every iteration, followed by the blocks that end in
+  // their first iteration
   int num_budget;
+  int num_first;
   ym_cb_ctx_t bctx_mem [MAX_BUDGET];
   logic [EXT_ROWS-1:0] bactive_mem [MAX_BUDGET];
   logic bkfinal_mem [MAX_BUDGET];
@@ -187,13 +189,14 @@ module ym_dec_tb #(
     end
   endtask
 
-  task automatic load_budget(input string path);
+  // Read blocks with their result after every iteration into the budget arrays from first on
+  task automatic load_history(input string path, input int first, output int count);
     int fd;
     int code;
     fd = open_vectors(path);
-    code = $fscanf(fd, "%d", num_budget);
-    if (code != 1 || num_budget > int'(MAX_BUDGET)) $fatal(1, "bad block count in %s", path);
-    for (int b = 0; b < num_budget; b++) begin
+    code = $fscanf(fd, "%d", count);
+    if (code != 1 || first + count > int'(MAX_BUDGET)) $fatal(1, "bad block count in %s", path);
+    for (int b = first; b < first + count; b++) begin
       read_block(fd, path, b, bctx_mem[b], bactive_mem[b], bkfinal_mem[b], bch_mem[b]);
       code = $fscanf(fd, "%d", bhist_len[b]);
       if (code != 1 || bhist_len[b] > int'(MAX_HISTORY)) $fatal(1, "bad history of block %0d", b);
@@ -210,7 +213,7 @@ module ym_dec_tb #(
       end
     end
     $fclose(fd);
-    $display("loaded %0d budget blocks from %s", num_budget, path);
+    $display("loaded %0d blocks with their iteration results from %s", count, path);
   endtask
 
   task automatic load_soft(input string path);
@@ -873,8 +876,14 @@ module ym_dec_tb #(
       if (!$value$plusargs("vec_dir=%s", path)) path = "build/unit/ym_dec";
       path = {path, "/budget.txt"};
     end
-    load_budget(path);
+    load_history(path, 0, num_budget);
     if (num_budget < 4) $fatal(1, "the budget phase needs 4 budget blocks");
+    if (!$value$plusargs("first_iter=%s", path)) begin
+      if (!$value$plusargs("vec_dir=%s", path)) path = "build/unit/ym_dec";
+      path = {path, "/first_iter.txt"};
+    end
+    load_history(path, num_budget, num_first);
+    if (num_first < 4) $fatal(1, "the first-iteration phase needs 4 blocks");
     if (!$value$plusargs("soft=%s", path)) begin
       if (!$value$plusargs("vec_dir=%s", path)) path = "build/unit/ym_dec";
       path = {path, "/soft.txt"};
@@ -1099,6 +1108,26 @@ module ym_dec_tb #(
       errors++;
     end
     backpressure = 20;
+
+    // Blocks that end in their first iteration on a last layer of three circulants, each with
+    // the next block already in the holding register: max_iter 1 in BG2 and in BG1, and a
+    // budget stop after min_iter 1 with the deadline passed
+    $display("phase: first-iteration ends with the next block waiting");
+    begin
+      int b;
+      base_results = results;
+      for (int round = 0; round < 2; round++) begin
+        send_budget(num_budget, 1'b0, 1, 0, 1, b);
+        send_budget(num_budget + 2, 1'b0, 1, 0, 1, b);
+        send_budget(num_budget + 1, 1'b1, 1, -1000, 1, b);
+        send_budget(num_budget + 3, 1'b0, 1, 0, 2, b);
+      end
+      wait_idle(20000);
+      if (results - base_results != 8) begin
+        $error("first-iteration phase: %0d of 8 blocks decoded", results - base_results);
+        errors++;
+      end
+    end
 
     repeat (20) @(posedge clk);
     if (busy) begin
