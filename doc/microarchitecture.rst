@@ -357,12 +357,18 @@ its soft reset off forever.
 ym_host_wr_arb registers the granted address and pushes the source index
 into a 4-entry order FIFO, which selects the source of the write data. Data
 therefore follows address order, and at most four granted bursts wait for
-their data. Responses are routed by BID, and a BID that matches no source
-goes to source 0. A source raises its write address only when it holds every
-beat of the burst, and an assertion per source checks that its write data
-never pauses between the first and the last beat of a granted burst. Without
-this rule a burst of ym_out that needs the next code block could hold the
-channel while that block's drain waits for ym_soft's writes.
+their data. ``o_m_axi_host_bready`` comes from a register that is low in
+reset and high from the cycle after it. Each response is taken into a
+register with its BRESP and goes from there to the source whose ID equals
+BID, one cycle after the port. A BID that matches no source goes to source
+0. The writers (ym_wr_run in ym_out, ym_soft and ym_enc_out, ym_ring_wr in
+both completion writers) take a response in the cycle it is offered, and an
+assertion of the arbiter checks this. A source raises its write address only
+when it holds every beat of the burst, and an assertion per source checks
+that its write data never pauses between the first and the last beat of a
+granted burst. Without this rule a burst of ym_out that needs the next code
+block could hold the channel while that block's drain waits for ym_soft's
+writes.
 
 ym_host_rd_arb has no address register. The chosen request reaches the
 master in the cycle its source raises it. A lone source thus sees no extra
@@ -373,10 +379,19 @@ cycle and the request stays on the master even if its source is blocked
 meanwhile, because AXI does not allow a valid address to be withdrawn. The
 encode soft reset waits while the payload reader's ``o_ar_held`` is set,
 because its clear would otherwise withdraw a request that the master has
-already seen. Read data goes to the source whose ID equals RID, beat by
-beat, and bursts of different IDs can interleave. Data of an unknown ID is
-accepted and dropped. A source issues a read only when it has room for all
-of its beats, which keeps the R channel from waiting on it.
+already seen. ``o_m_axi_host_rready`` comes from such a register as well.
+Each beat is taken into a register with its RID, RDATA, RRESP and RLAST, and
+goes from there to the source whose ID equals RID, one cycle after the port.
+Bursts of different IDs can interleave. Data of an unknown ID is accepted
+and dropped. A source issues a read only when it has room for all of its
+beats, so it takes every beat routed to it, which an assertion of the
+arbiter checks, and the stage costs no rate.
+
+Neither arbiter has a combinational path from a host master input to a host
+master output. The sources count a burst as outstanding until its last beat
+or its response leaves the arbiter's register, so ``o_axi_idle`` and the
+fetch and completion idle flags stay low while a response is held there, and
+a soft reset cannot clear a source that still has one coming.
 
 Shared write-out
 ----------------
@@ -829,8 +844,9 @@ ym_ram_1rw          WIDTH, DEPTH; i_clk, i_en, i_we, i_addr, i_wdata, o_rdata. R
 ym_host_wr_arb      SOURCES, SOURCE_IDS; i_block, AW, W and B of each source as
                     arrays, the host write channels. See Host master.
 ym_host_rd_arb      SOURCES, SOURCE_IDS; i_block, AR of each source as arrays,
-                    o_rvalid, i_rready and o_ar_held per source, the host read
-                    address channel and RID. See Host master.
+                    o_rvalid, i_rready and o_ar_held per source, the registered
+                    RID, RDATA, RRESP and RLAST toward the sources, the host
+                    read channels. See Host master.
 ym_ring_wr          ENTRY_BYTES, MAX_WRITES, FLAG_W, CLEAR_ADDR; i_srst_quiesce,
                     i_srst_clear, the ring registers, the head entry with its
                     error flags, the beats, AW, W and B toward the arbiter, the

@@ -100,7 +100,11 @@ the design.
      - Status
    * - ``unit-ym_lib``
      - FIFO, skid buffer and RAM wrappers under random valid and ready,
-       including full and empty, clear and simultaneous read and write.
+       including full and empty, clear and simultaneous read and write. The
+       host write arbiter with five sources: round robin by burst, blocked
+       sources, write data in address order, each response at its source
+       one cycle after the port, and BREADY high from the cycle after reset
+       and steady between edges while BVALID and BID change inside a cycle.
      - passes
    * - ``unit-ym_shift``
      - Rotation for every legal Zc up to ``Z_MAX`` in builds with ``Z_MAX``
@@ -223,9 +227,12 @@ the design.
        a lone source reaches the master in the cycle it asks, sources
        asking together get equal shares, a stalled request stays on the
        master while its source is blocked, a blocked source gets no grant,
-       read beats are routed by RID in order per source with IDs
-       interleaved beat by beat, beats of an unknown ID are taken and
-       dropped, and resets with reads in flight.
+       read beats reach their source by RID one cycle after the port, each
+       once and in order per source with IDs interleaved beat by beat and
+       with its RRESP and RLAST, beats of an unknown ID are taken and
+       dropped, RREADY is high from the cycle after reset and steady
+       between edges while RVALID and RID change inside a cycle, and resets
+       with reads in flight.
      - passes
    * - ``unit-tb_models``
      - The testbench's memory, register and stream models without the
@@ -982,8 +989,8 @@ target fails its test.
        latency from TLAST to the completion with one pre-iteration must be
        shorter than with none by at least one full iteration, measured at the
        ports as the latency with early termination off at ``max_iter`` 2
-       against 1. It saves 353 cycles against an iteration of 309 in BG1
-       and 263 against 219 in BG2.
+       against 1. It saves 354 cycles against an iteration of 309 in BG1
+       and 264 against 219 in BG2.
      - passes
    * - ``top-throughput_iter12``
      - The throughput condition with 12 fixed iterations, where the decoders
@@ -1021,7 +1028,7 @@ target fails its test.
        to an idle ring by its own ``ENC_DESC_PROD`` write, at 120 cycles of
        host latency. The cycles from that write to the response of the
        job's completion write are reported, with no target. It measures
-       854 cycles.
+       857 cycles.
      - passes
    * - ``top-enc_repetition_heavy``
      - Heavy repetition at small lifting sizes, E 8 to 40 times Ncb, in
@@ -1313,8 +1320,9 @@ an ignore bin that is not listed and on a line that matches none.
    * - ``cg_lifting.zc_by_graph.zc_13_x_bg2``
      - As for Zc 2, 3, 5 and 9 in BG2.
    * - ``cg_backpressure.cp_channel.host_[br]``
-     - RREADY and BREADY are outputs of the host master, which never
-       lowered them while a response was offered in any run.
+     - The host master drives RREADY and BREADY from a register that is
+       high from the first cycle after reset, so they are never low while a
+       response is offered.
    * - ``cg_backpressure.cp_channel.harq_[br]``
      - As for the host master.
 

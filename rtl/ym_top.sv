@@ -323,6 +323,10 @@ module ym_top
   logic [AXI_LEN_W-1:0] host_rd_arlen[HOST_RD_SOURCES];
   logic [HOST_RD_SOURCES-1:0] host_rd_rvalid;
   logic [HOST_RD_SOURCES-1:0] host_rd_rready;
+  logic [AXI_ID_W-1:0] host_rd_rid;
+  logic [AXI_DATA_W-1:0] host_rd_rdata;
+  logic [1:0] host_rd_rresp;
+  logic host_rd_rlast;
   /* verilator lint_off UNUSEDSIGNAL */
   // Only a payload read can be withdrawn by a soft reset, so only its held flag is read
   logic [HOST_RD_SOURCES-1:0] host_rd_held;
@@ -444,10 +448,10 @@ module ym_top
     .o_m_axi_host_arprot(),
     .i_m_axi_host_rvalid(host_rd_rvalid[0]),
     .o_m_axi_host_rready(host_rd_rready[0]),
-    .i_m_axi_host_rid(i_m_axi_host_rid),
-    .i_m_axi_host_rdata(i_m_axi_host_rdata),
-    .i_m_axi_host_rresp(i_m_axi_host_rresp),
-    .i_m_axi_host_rlast(i_m_axi_host_rlast),
+    .i_m_axi_host_rid(host_rd_rid),
+    .i_m_axi_host_rdata(host_rd_rdata),
+    .i_m_axi_host_rresp(host_rd_rresp),
+    .i_m_axi_host_rlast(host_rd_rlast),
     .o_cmpl_awvalid(cmpl_awvalid),
     .i_cmpl_awready(cmpl_awready),
     .o_cmpl_awaddr(cmpl_awaddr),
@@ -544,6 +548,10 @@ module ym_top
     .i_arlen(host_rd_arlen),
     .o_rvalid(host_rd_rvalid),
     .i_rready(host_rd_rready),
+    .o_rid(host_rd_rid),
+    .o_rdata(host_rd_rdata),
+    .o_rresp(host_rd_rresp),
+    .o_rlast(host_rd_rlast),
     .o_ar_held(host_rd_held),
     .o_m_axi_host_arvalid(o_m_axi_host_arvalid),
     .i_m_axi_host_arready(i_m_axi_host_arready),
@@ -557,6 +565,8 @@ module ym_top
     .i_m_axi_host_rvalid(i_m_axi_host_rvalid),
     .o_m_axi_host_rready(o_m_axi_host_rready),
     .i_m_axi_host_rid(i_m_axi_host_rid),
+    .i_m_axi_host_rdata(i_m_axi_host_rdata),
+    .i_m_axi_host_rresp(i_m_axi_host_rresp),
     .i_m_axi_host_rlast(i_m_axi_host_rlast)
   );
 
@@ -597,10 +607,10 @@ module ym_top
     .o_arlen(host_rd_arlen[1]),
     .i_rvalid(host_rd_rvalid[1]),
     .o_rready(host_rd_rready[1]),
-    .i_rid(i_m_axi_host_rid),
-    .i_rdata(i_m_axi_host_rdata),
-    .i_rresp(i_m_axi_host_rresp),
-    .i_rlast(i_m_axi_host_rlast),
+    .i_rid(host_rd_rid),
+    .i_rdata(host_rd_rdata),
+    .i_rresp(host_rd_rresp),
+    .i_rlast(host_rd_rlast),
     .o_cmpl_awvalid(enc_cmpl_awvalid),
     .i_cmpl_awready(enc_cmpl_awready),
     .o_cmpl_awaddr(enc_cmpl_awaddr),
@@ -952,9 +962,9 @@ module ym_top
     .o_arlen(host_rd_arlen[2]),
     .i_rvalid(host_rd_rvalid[2]),
     .o_rready(host_rd_rready[2]),
-    .i_rdata(i_m_axi_host_rdata),
-    .i_rresp(i_m_axi_host_rresp),
-    .i_rlast(i_m_axi_host_rlast),
+    .i_rdata(host_rd_rdata),
+    .i_rresp(host_rd_rresp),
+    .i_rlast(host_rd_rlast),
     .i_cb_valid(enc_cb_valid),
     .o_cb_ready(enc_cb_ready),
     .i_cb(enc_cb),
@@ -1149,6 +1159,15 @@ module ym_top
 `ifndef SYNTHESIS
   a_one_dispatch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(dec_blk_valid & dec_blk_ready));
+
+  // A soft reset clears its sources only after the arbiters' response stages have handed them
+  // every response of theirs
+  a_srst_responses_delivered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    srst_clear |-> !host_rd_rvalid[0] && host_wr_bvalid[2:0] == '0);
+  a_enc_srst_responses_delivered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    enc_srst_clear |-> host_rd_rvalid[2:1] == '0 && host_wr_bvalid[4:3] == '0);
 `endif
 
 endmodule

@@ -16,7 +16,14 @@ module ym_host_rd_arb
   input  logic [AXI_ADDR_W-1:0] i_araddr[SOURCES],
   input  logic [AXI_LEN_W-1:0] i_arlen[SOURCES],
   output logic [SOURCES-1:0] o_rvalid,
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The source readies are read only by the checks
   input  logic [SOURCES-1:0] i_rready,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output logic [AXI_ID_W-1:0] o_rid,
+  output logic [AXI_DATA_W-1:0] o_rdata,
+  output logic [1:0] o_rresp,
+  output logic o_rlast,
   output logic [SOURCES-1:0] o_ar_held,
 
   // Host master read channels
@@ -32,10 +39,9 @@ module ym_host_rd_arb
   input  logic i_m_axi_host_rvalid,
   output logic o_m_axi_host_rready,
   input  logic [AXI_ID_W-1:0] i_m_axi_host_rid,
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The last flag is read only by the checks
+  input  logic [AXI_DATA_W-1:0] i_m_axi_host_rdata,
+  input  logic [1:0] i_m_axi_host_rresp,
   input  logic i_m_axi_host_rlast
-  /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned SOURCE_W = (SOURCES > 1) ? $clog2(SOURCES) : 1;
@@ -116,16 +122,49 @@ module ym_host_rd_arb
     end
   end
 
-  // Route read data by ID. Data of an unknown ID is taken and dropped.
+  // Take every beat into a register stage and route it by ID from there. Every source has room
+  // for all beats of its reads, so RREADY needs no source ready and is held high from the cycle
+  // after reset. Data of an unknown ID is taken and dropped.
+  logic rready_r;
+  logic r_take;
   logic [SOURCES-1:0] r_match;
+  logic [SOURCES-1:0] r_route_r;
+  logic [AXI_ID_W-1:0] rid_r;
+  logic [AXI_DATA_W-1:0] rdata_r;
+  logic [1:0] rresp_r;
+  logic rlast_r;
 
   always_comb begin
     for (int k = 0; k < SOURCES; k++) r_match[k] = (i_m_axi_host_rid == SOURCE_IDS[k]);
   end
 
-  assign o_rvalid = i_m_axi_host_rvalid ? r_match : '0;
-  assign o_m_axi_host_rready = i_rst_n && (!i_m_axi_host_rvalid || (r_match == '0)
-                                           || ((r_match & i_rready) != '0));
+  assign o_m_axi_host_rready = rready_r;
+  assign r_take = i_m_axi_host_rvalid && rready_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rready_r <= 1'b0;
+      r_route_r <= '0;
+    end else begin
+      rready_r <= 1'b1;
+      r_route_r <= r_take ? r_match : '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (r_take) begin
+      rid_r <= i_m_axi_host_rid;
+      rdata_r <= i_m_axi_host_rdata;
+      rresp_r <= i_m_axi_host_rresp;
+      rlast_r <= i_m_axi_host_rlast;
+    end
+  end
+
+  assign o_rvalid = r_route_r;
+  assign o_rid = rid_r;
+  assign o_rdata = rdata_r;
+  assign o_rresp = rresp_r;
+  assign o_rlast = rlast_r;
 
 `ifndef SYNTHESIS
   initial begin
@@ -137,11 +176,11 @@ module ym_host_rd_arb
     end
   end
 
-  // Count the bursts each source has outstanding
+  // Count the bursts each source has outstanding until their last beat reaches it
   logic [7:0] outstanding_r[SOURCES];
   logic [SOURCES-1:0] r_last_taken;
 
-  assign r_last_taken = (i_m_axi_host_rvalid && o_m_axi_host_rready && i_m_axi_host_rlast) ? r_match : '0;
+  assign r_last_taken = rlast_r ? o_rvalid : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -167,7 +206,10 @@ module ym_host_rd_arb
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant));
   a_quiet_in_reset :
   assert property (@(posedge i_clk)
-    !i_rst_n ##1 !i_rst_n |-> !o_m_axi_host_arvalid && !o_m_axi_host_rready && o_arready == '0);
+    !i_rst_n ##1 !i_rst_n |-> !o_m_axi_host_arvalid && !o_m_axi_host_rready && o_arready == '0
+      && o_rvalid == '0);
+  a_r_one_route :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_rvalid));
 
   for (genvar k = 0; k < SOURCES; k++) begin : g_source_checks
     logic [AXI_ADDR_W+AXI_LEN_W-1:0] fields;
@@ -197,6 +239,10 @@ module ym_host_rd_arb
     assert property (@(posedge i_clk) disable iff (!i_rst_n) r_last_taken[k] |-> outstanding_r[k] != '0);
     a_beats_to_owner :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rvalid[k] |-> outstanding_r[k] != '0);
+
+    // A source takes every beat routed to it, because it asked only for beats it has room for
+    a_routed_beat_taken :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rvalid[k] |-> i_rready[k]);
   end
 `endif
 

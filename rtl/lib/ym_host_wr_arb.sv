@@ -21,7 +21,10 @@ module ym_host_wr_arb
   input  logic [AXI_STRB_W-1:0] i_wstrb [SOURCES],
   input  logic [SOURCES-1:0] i_wlast,
   output logic [SOURCES-1:0] o_bvalid,
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The source readies are read only by the checks
   input  logic [SOURCES-1:0] i_bready,
+  /* verilator lint_on UNUSEDSIGNAL */
   output logic [1:0] o_bresp [SOURCES],
 
   // Host master write channels
@@ -186,9 +189,15 @@ module ym_host_wr_arb
   // Qualify the last flag, whose skid register has no reset
   assign o_m_axi_host_wlast = o_m_axi_host_wvalid && w_out_last;
 
-  // Route responses by ID; an unknown ID goes to source 0
+  // Take every response into a register stage and route it by ID from there. Every source
+  // accepts its responses at once, so BREADY needs no source ready and is held high from the
+  // cycle after reset. An unknown ID goes to source 0.
+  logic bready_r;
+  logic b_take;
   logic [SOURCES-1:0] b_match;
   logic [SOURCES-1:0] b_route;
+  logic [SOURCES-1:0] b_route_r;
+  logic [1:0] bresp_r;
 
   always_comb begin
     for (int k = 0; k < SOURCES; k++) b_match[k] = (i_m_axi_host_bid == SOURCE_IDS[k]);
@@ -196,11 +205,27 @@ module ym_host_wr_arb
     if (b_match == '0) b_route[0] = 1'b1;
   end
 
-  assign o_bvalid = i_m_axi_host_bvalid ? b_route : '0;
-  assign o_m_axi_host_bready = i_rst_n && (!i_m_axi_host_bvalid || ((b_route & i_bready) != '0));
+  assign o_m_axi_host_bready = bready_r;
+  assign b_take = i_m_axi_host_bvalid && bready_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bready_r <= 1'b0;
+      b_route_r <= '0;
+    end else begin
+      bready_r <= 1'b1;
+      b_route_r <= b_take ? b_route : '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (b_take) bresp_r <= i_m_axi_host_bresp;
+  end
+
+  assign o_bvalid = b_route_r;
 
   always_comb begin
-    for (int k = 0; k < SOURCES; k++) o_bresp[k] = i_m_axi_host_bresp;
+    for (int k = 0; k < SOURCES; k++) o_bresp[k] = bresp_r;
   end
 
 `ifndef SYNTHESIS
@@ -243,6 +268,14 @@ module ym_host_wr_arb
   assert property (@(posedge i_clk) disable iff (!i_rst_n) order_count <= $bits(order_count)'(ORDER_DEPTH));
   a_bid_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_m_axi_host_bvalid |-> b_match != '0);
+  a_b_one_route :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_bvalid));
+  a_b_quiet_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n ##1 !i_rst_n |-> !o_m_axi_host_bready && o_bvalid == '0);
+
+  // Every source takes each response routed to it in the cycle it is offered
+  a_routed_response_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_bvalid & ~i_bready) == '0);
 
   for (genvar k = 0; k < SOURCES; k++) begin : g_source_checks
     logic [AXI_ADDR_W+AXI_LEN_W-1:0] req;

@@ -41,6 +41,10 @@ module ym_host_rd_arb_tb_env
   logic [AXI_LEN_W-1:0] arlen[SOURCES];
   logic [SOURCES-1:0] rvalid;
   logic [SOURCES-1:0] rready = '0;
+  logic [AXI_ID_W-1:0] rid;
+  logic [AXI_DATA_W-1:0] rdata;
+  logic [1:0] rresp;
+  logic rlast;
   logic [SOURCES-1:0] held;
 
   // Master side, with the beat address standing in for the read data
@@ -57,7 +61,13 @@ module ym_host_rd_arb_tb_env
   logic m_rready;
   logic [AXI_ID_W-1:0] m_rid = '0;
   logic [AXI_ADDR_W-1:0] m_rtag = '0;
+  logic [1:0] m_rresp = '0;
   logic m_rlast = 1'b0;
+
+  // Read data repeats the beat address
+  function automatic logic [AXI_DATA_W-1:0] beat_data(input logic [AXI_ADDR_W-1:0] tag);
+    return {(AXI_DATA_W / AXI_ADDR_W) {tag}};
+  endfunction
 
   if (DEFAULT_BUILD) begin : g_default
     ym_host_rd_arb u_dut (
@@ -70,6 +80,10 @@ module ym_host_rd_arb_tb_env
       .i_arlen(arlen),
       .o_rvalid(rvalid),
       .i_rready(rready),
+      .o_rid(rid),
+      .o_rdata(rdata),
+      .o_rresp(rresp),
+      .o_rlast(rlast),
       .o_ar_held(held),
       .o_m_axi_host_arvalid(m_arvalid),
       .i_m_axi_host_arready(m_arready),
@@ -83,6 +97,8 @@ module ym_host_rd_arb_tb_env
       .i_m_axi_host_rvalid(m_rvalid),
       .o_m_axi_host_rready(m_rready),
       .i_m_axi_host_rid(m_rid),
+      .i_m_axi_host_rdata(beat_data(m_rtag)),
+      .i_m_axi_host_rresp(m_rresp),
       .i_m_axi_host_rlast(m_rlast)
     );
   end else begin : g_param
@@ -99,6 +115,10 @@ module ym_host_rd_arb_tb_env
       .i_arlen(arlen),
       .o_rvalid(rvalid),
       .i_rready(rready),
+      .o_rid(rid),
+      .o_rdata(rdata),
+      .o_rresp(rresp),
+      .o_rlast(rlast),
       .o_ar_held(held),
       .o_m_axi_host_arvalid(m_arvalid),
       .i_m_axi_host_arready(m_arready),
@@ -112,6 +132,8 @@ module ym_host_rd_arb_tb_env
       .i_m_axi_host_rvalid(m_rvalid),
       .o_m_axi_host_rready(m_rready),
       .i_m_axi_host_rid(m_rid),
+      .i_m_axi_host_rdata(beat_data(m_rtag)),
+      .i_m_axi_host_rresp(m_rresp),
       .i_m_axi_host_rlast(m_rlast)
     );
   end
@@ -122,7 +144,7 @@ module ym_host_rd_arb_tb_env
   int req_pct[SOURCES];
   int ar_pct = 100;
   int rvalid_pct = 100;
-  int rready_pct = 100;
+  int rerr_pct = 0;
   int unknown_pct = 0;
   int latency_max = 4;
   int block_pct = 0;
@@ -148,6 +170,10 @@ module ym_host_rd_arb_tb_env
   logic [AXI_ID_W-1:0] unknown_ids[$];
   longint first_cycle = -1;
 
+  // Register stage model: the beat taken at one edge reaches its source at the next
+  int stage_src = -1;
+  logic [1:0] stage_resp = '0;
+
   // Statistics
   int made[SOURCES];
   int grants[SOURCES];
@@ -162,7 +188,11 @@ module ym_host_rd_arb_tb_env
   int held_cycles = 0;
   int interleaved = 0;
   int unknown_beats = 0;
-  int r_stalls = 0;
+  int port_beats = 0;
+  int routed_beats = 0;
+  int error_beats = 0;
+  int reset_beats = 0;
+  int ready_samples = 0;
   int resets = 0;
   int first_cycle_grants = 0;
   int blocked_master_cycles = 0;
@@ -218,6 +248,8 @@ module ym_host_rd_arb_tb_env
     lock_valid = 1'b0;
     last_known = 1'b0;
     prev_open = 1'b0;
+    if (stage_src >= 0) reset_beats++;
+    stage_src = -1;
     for (int k = 0; k < SOURCES; k++) begin
       issued[k].delete();
       src_beat[k] = 0;
@@ -251,6 +283,7 @@ module ym_host_rd_arb_tb_env
         if (arready !== '0) fail($sformatf("source ARREADY %b during reset", arready));
         if (held !== '0) fail($sformatf("o_ar_held %b during reset", held));
         if (rvalid !== '0) fail($sformatf("source RVALID %b during reset", rvalid));
+        if (m_rready !== 1'b0) fail("host RREADY during reset");
       end
       clear_state();
     end else begin
@@ -299,16 +332,14 @@ module ym_host_rd_arb_tb_env
       if (lock_valid && block[lock_src]) locked_blocked++;
       if (block == '1 && m_arvalid === 1'b1 && !lock_valid) blocked_master_cycles++;
 
-      // Route read data by RID
+      // Take every beat from the second cycle after reset, and route it to its source one cycle later
+      if (rst_n_last && m_rready !== 1'b1) fail($sformatf("host RREADY %b outside reset", m_rready));
       rsrc = (m_rvalid === 1'b1) ? source_of(m_rid) : -1;
-      expect_rvalid = (rsrc >= 0) ? SOURCES'(1) << rsrc : '0;
+      expect_rvalid = (stage_src >= 0) ? SOURCES'(1) << stage_src : '0;
       if (rvalid !== expect_rvalid) begin
-        fail($sformatf("source RVALID %b for RID %0d, expected %b", rvalid, m_rid, expect_rvalid));
+        fail($sformatf("source RVALID %b, expected %b from the last edge", rvalid, expect_rvalid));
       end
-      if (m_rvalid && m_rready !== ((rsrc >= 0) ? rready[rsrc] : 1'b1)) begin
-        fail($sformatf("host RREADY %b for RID %0d, source ready %b", m_rready, m_rid, rready));
-      end
-      if (rsrc >= 0 && !rready[rsrc]) r_stalls++;
+      if ((rvalid & ~rready) != '0) fail($sformatf("beat routed to a source that is not ready: %b", rvalid));
 
       // Update the reference after the handshake
       if (expect_valid && m_arready) begin
@@ -360,9 +391,14 @@ module ym_host_rd_arb_tb_env
             bit expect_last;
             expect_tag = issued[k][0].addr + AXI_ADDR_W'(src_beat[k] * BEAT_BYTES);
             expect_last = (src_beat[k] == issued[k][0].beats - 1);
-            if (m_rtag !== expect_tag || m_rlast !== expect_last) begin
-              fail($sformatf("source %0d: beat %h last %b, expected %h", k, m_rtag, m_rlast, expect_tag));
+            if (rdata !== beat_data(expect_tag) || rlast !== expect_last) begin
+              fail($sformatf("source %0d: beat %h last %b, expected %h", k, rdata[63:0], rlast, expect_tag));
             end
+            if (rid !== SOURCE_IDS[k] || rresp !== stage_resp) begin
+              fail($sformatf("source %0d: RID %0d RRESP %0d, expected %0d", k, rid, rresp, stage_resp));
+            end
+            routed_beats++;
+            if (rresp != AXI_RESP_OKAY) error_beats++;
             beats_in[k]++;
             src_beat[k]++;
             if (src_beat[k] == issued[k][0].beats) begin
@@ -399,7 +435,11 @@ module ym_host_rd_arb_tb_env
 
       // Memory: retire the beat taken, then offer a beat of a random ID that is due
       r_free = !m_rvalid;
+      stage_src = -1;
       if (m_rvalid && m_rready) begin
+        stage_src = rsrc;
+        stage_resp = m_rresp;
+        port_beats++;
         if (prev_open && int'(m_rid) != prev_rid) interleaved++;
         prev_rid = int'(m_rid);
         prev_open = !m_rlast;
@@ -422,6 +462,7 @@ module ym_host_rd_arb_tb_env
           m_rvalid <= 1'b1;
           m_rid <= AXI_ID_W'(cur_id);
           m_rtag <= b.addr + AXI_ADDR_W'(b.served * BEAT_BYTES);
+          m_rresp <= chance(rerr_pct) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
           m_rlast <= (b.served == b.beats - 1);
         end
       end
@@ -458,7 +499,7 @@ module ym_host_rd_arb_tb_env
           req_since[k] = cycle + 1;
         end
         arvalid[k] <= next_valid;
-        rready[k] <= chance(rready_pct);
+        rready[k] <= 1'b1;
         if (block_pct != 0) begin
           if (chance(block_pct)) block[k] <= !block[k];
         end else begin
@@ -485,7 +526,7 @@ module ym_host_rd_arb_tb_env
     for (int k = 0; k < SOURCES; k++) req_pct[k] = 0;
     ar_pct = 100;
     rvalid_pct = 100;
-    rready_pct = 100;
+    rerr_pct = 0;
     unknown_pct = 0;
     latency_max = 4;
     block_pct = 0;
@@ -632,20 +673,53 @@ module ym_host_rd_arb_tb_env
 
   // Random traffic with the given knobs, then drain
   task automatic random_phase(input string name, input int cycles_run, input int req, input int ar,
-                              input int rv, input int rr, input int unknown, input int latency,
+                              input int rv, input int rerr, input int unknown, input int latency,
                               input int block_change, input int withdraw);
     log(name);
     quiet_knobs();
     all_requesting(req);
     ar_pct = ar;
     rvalid_pct = rv;
-    rready_pct = rr;
+    rerr_pct = rerr;
     unknown_pct = unknown;
     latency_max = latency;
     block_pct = block_change;
     withdraw_pct = withdraw;
     cycles(cycles_run);
     drain();
+  endtask
+
+  // Change the read channel inputs several times inside each cycle while no read is outstanding,
+  // and put them back before the edge. RREADY may change only at an edge, so every sample
+  // inside the cycle and the one just before the next edge must equal the one after the edge.
+  task automatic ready_steady(input int count);
+    logic ready_edge;
+    log("RVALID and RID changing inside the cycle, no read outstanding");
+    quiet_knobs();
+    repeat (count) begin
+      @(posedge i_clk);
+      #0.1;
+      ready_edge = m_rready;
+      if (ready_edge !== 1'b1) fail($sformatf("host RREADY %b after the edge", ready_edge));
+      for (int step = 0; step < 6; step++) begin
+        m_rvalid = chance(60);
+        m_rid = chance(50) ? SOURCE_IDS[$urandom_range(SOURCES - 1)] : AXI_ID_W'($urandom);
+        m_rlast = chance(50);
+        for (int k = 0; k < SOURCES; k++) rready[k] = chance(50);
+        #0.2;
+        ready_samples++;
+        if (m_rready !== ready_edge) begin
+          fail($sformatf("host RREADY %b inside the cycle, RVALID %b RID %0d", m_rready, m_rvalid, m_rid));
+        end
+      end
+      m_rvalid = 1'b0;
+      m_rlast = 1'b0;
+      rready = '1;
+      #0.1;
+      if (m_rready !== ready_edge) fail($sformatf("host RREADY moved to %b before the edge", m_rready));
+    end
+    cycles(2);
+    if (!idle() || rvalid !== '0) fail("read channel not idle after the changes inside the cycle");
   endtask
 
   // Reset with a request stalled on the master and reads in flight
@@ -700,18 +774,21 @@ module ym_host_rd_arb_tb_env
     rst_n = 1'b1;
     cycles(2);
 
+    ready_steady(300);
     lone_sources();
     saturated();
     lock_then_block();
     all_blocked();
-    random_phase("random requests, AR and R backpressure", 5000, 40, 60, 70, 85, 0, 40, 0, 0);
+    random_phase("random requests, AR and R backpressure", 5000, 40, 60, 70, 10, 0, 40, 0, 0);
     reset_mid_traffic("reset with a stalled request and reads in flight, idle after", 1'b0, 1'b0);
-    random_phase("random block mask and dropped requests", 5000, 50, 50, 80, 90, 0, 30, 2, 10);
+    random_phase("random block mask and dropped requests", 5000, 50, 50, 80, 5, 0, 30, 2, 10);
     reset_mid_traffic("reset with a blocked stalled request, requests in the first cycle after", 1'b1, 1'b1);
-    random_phase("every source asking, AR stalls", 3000, 100, 30, 90, 95, 0, 20, 0, 0);
+    random_phase("every source asking, AR stalls", 3000, 100, 30, 90, 0, 0, 20, 0, 0);
     reset_mid_traffic("reset under traffic, requests in the first cycle after", 1'b0, 1'b1);
-    random_phase("random traffic after the resets", 2000, 60, 70, 80, 80, 0, 40, 1, 20);
-    random_phase("read data of IDs that no source owns", 2000, 50, 70, 80, 90, 6, 30, 1, 10);
+    random_phase("random traffic after the resets", 2000, 60, 70, 80, 10, 0, 40, 1, 20);
+    random_phase("read data of IDs that no source owns", 2000, 50, 70, 80, 5, 6, 30, 1, 10);
+    random_phase("back-to-back beats of every ID, memory always ready", 2000, 100, 100, 100, 10, 4, 1, 0, 0);
+    ready_steady(100);
 
     // Totals
     for (int k = 0; k < SOURCES; k++) begin
@@ -723,10 +800,15 @@ module ym_host_rd_arb_tb_env
     log($sformatf("%0d grants with every source asking, %0d held cycles", rotations, held_cycles));
     log($sformatf("%0d cycles stalled on the master while blocked", locked_blocked));
     log($sformatf("%0d interleaved beats, %0d of unknown IDs", interleaved, unknown_beats));
-    log($sformatf("%0d beats stalled by a source, %0d resets", r_stalls, resets));
+    log($sformatf("%0d beats taken, %0d routed, %0d with errors", port_beats, routed_beats, error_beats));
+    log($sformatf("%0d beats lost to %0d resets", reset_beats, resets));
+    log($sformatf("%0d samples of RREADY inside a cycle", ready_samples));
+    if (routed_beats + unknown_beats + reset_beats != port_beats) begin
+      fail("a beat taken at the port was not routed exactly once");
+    end
     if (interleaved < 100) fail("too few interleaved read beats");
     if (unknown_beats < 50) fail("too few read beats of unknown IDs");
-    if (r_stalls < 50) fail("too few read beats stalled by a source");
+    if (error_beats < 50) fail("too few read beats with an error response");
     if (locked_blocked < 20) fail("too few stalled requests of blocked sources");
     if (first_cycle_grants < 2) fail("too few grants in the first cycle after a reset");
     o_done = 1'b1;

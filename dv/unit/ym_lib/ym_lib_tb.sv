@@ -353,7 +353,7 @@ module ym_lib_tb;
           end
           src_resp[k]++;
         end
-        src_bready[k] <= ($urandom_range(99) >= bp_pct);
+        src_bready[k] <= 1'b1;
       end
     end
   end
@@ -424,6 +424,11 @@ module ym_lib_tb;
   longint b_due[SOURCES][$];
   logic [1:0] b_resp[SOURCES][$];
   longint arb_cycle = 0;
+  bit b_rst_last = 1'b0;
+  int b_stage = -1;
+  logic [1:0] b_stage_resp;
+  int b_routed = 0;
+  int bready_samples = 0;
   int m_beat = 0;
   int m_granted[SOURCES];
   int beats_checked = 0;
@@ -435,6 +440,11 @@ module ym_lib_tb;
       m_awready <= 1'b0;
       m_wready <= 1'b0;
       m_bvalid <= 1'b0;
+      b_stage = -1;
+      if (b_rst_last && m_bready !== 1'b0) begin
+        $error("host BREADY %b during reset", m_bready);
+        errors++;
+      end
       aw_seen.delete();
       w_seen.delete();
       m_beat = 0;
@@ -499,6 +509,25 @@ module ym_lib_tb;
         end
       end
 
+      // BREADY is high from the second cycle after reset, and each response reaches its source
+      // from the register stage at the next edge
+      if (!b_rst_last && m_bready !== 1'b1) begin
+        $error("host BREADY %b outside reset", m_bready);
+        errors++;
+      end
+      if (src_bvalid !== ((b_stage >= 0) ? SOURCES'(1) << b_stage : '0)) begin
+        $error("source BVALID %b, expected source %0d from the last edge", src_bvalid, b_stage);
+        errors++;
+      end else if (b_stage >= 0) begin
+        b_routed++;
+        if (src_bresp[b_stage] !== b_stage_resp) begin
+          $error("source %0d: BRESP %0d, expected %0d", b_stage, src_bresp[b_stage], b_stage_resp);
+          errors++;
+        end
+      end
+      b_stage = (m_bvalid && m_bready) ? source_of(m_bid) : -1;
+      b_stage_resp = m_bresp;
+
       // Send one due response, picking the ID at random
       if (m_bvalid && m_bready) m_bvalid <= 1'b0;
       if (!m_bvalid || m_bready) begin
@@ -520,6 +549,7 @@ module ym_lib_tb;
       m_awready <= ($urandom_range(99) >= bp_pct);
       m_wready <= ($urandom_range(99) >= bp_pct);
     end
+    b_rst_last = !rst_n;
   end
 
   task automatic arb_phase(input string name, input int cycles, input int req, input int bp);
@@ -531,6 +561,47 @@ module ym_lib_tb;
     arb_run = 1'b0;
     bp_pct = 0;
     repeat (400) @(posedge clk);
+  endtask
+
+  // Change BVALID and BID several times inside each cycle while no burst is open, and put them
+  // back before the edge. BREADY may change only at an edge, so every sample inside the cycle
+  // and the one just before the next edge must equal the one after the edge.
+  task automatic bready_steady(input int count);
+    logic ready_edge;
+    $display("ym_lib_tb: arbiter, BVALID and BID changing inside the cycle, no burst open");
+    repeat (count) begin
+      @(posedge clk);
+      #0.1;
+      ready_edge = m_bready;
+      if (ready_edge !== 1'b1) begin
+        $error("host BREADY %b after the edge", ready_edge);
+        errors++;
+      end
+      for (int step = 0; step < 6; step++) begin
+        m_bvalid = ($urandom_range(99) < 60);
+        m_bid = ($urandom_range(1) == 0) ? SRC_IDS[$urandom_range(SOURCES - 1)] : AXI_ID_W'($urandom);
+        m_bresp = 2'($urandom);
+        src_bready = SOURCES'($urandom);
+        #0.2;
+        bready_samples++;
+        if (m_bready !== ready_edge) begin
+          $error("host BREADY %b inside the cycle, BVALID %b BID %0d", m_bready, m_bvalid, m_bid);
+          errors++;
+        end
+      end
+      m_bvalid = 1'b0;
+      src_bready = '1;
+      #0.1;
+      if (m_bready !== ready_edge) begin
+        $error("host BREADY %b before the edge", m_bready);
+        errors++;
+      end
+    end
+    repeat (2) @(posedge clk);
+    if (src_bvalid !== '0) begin
+      $error("source BVALID %b after the changes inside the cycle", src_bvalid);
+      errors++;
+    end
   endtask
 
   task automatic arb_check();
@@ -548,6 +619,12 @@ module ym_lib_tb;
                grants[k], src_withdrawn[k]);
     end
     $display("ym_lib_tb: arbiter, %0d bursts, %0d beats", total, beats_checked);
+    $display("ym_lib_tb: arbiter, %0d responses routed", b_routed);
+    $display("ym_lib_tb: arbiter, %0d samples of BREADY inside a cycle", bready_samples);
+    if (b_routed != total) begin
+      $error("%0d responses routed for %0d bursts", b_routed, total);
+      errors++;
+    end
     $display("ym_lib_tb: arbiter, %0d grants with every source waiting, %0d while some were blocked",
              full_rotations, blocked_grants);
     if (full_rotations < 100 || blocked_grants < 100 || grants[SOURCES-1] == 0) begin
@@ -574,6 +651,7 @@ module ym_lib_tb;
       errors++;
     end
 
+    bready_steady(300);
     arb_phase("five saturated sources", ARB_CYCLES, 100, 0);
     arb_phase("random requests and backpressure", ARB_CYCLES, 30, 30);
 
