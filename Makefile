@@ -35,14 +35,23 @@ lint: format-check sequence-check
 	slang --top ym_top -f $(RTL_F) -f $(MODELS_F)
 	slang --top ym_top $(addprefix -G ,$(ALLOUT_PARAMS)) -f $(RTL_F) -f $(MODELS_F)
 
+# AXI port groups of ym_top. AXI allows no combinational path between the inputs
+# and outputs of an interface (AMBA AXI protocol specification, Clock and reset),
+# and elab refuses one from any input of these groups to any of their outputs.
+AXI_PORTS := s_axil s_axis m_axi_host m_axi_harq
+
 # Structural elaboration of the whole design; both builds run before the result
 elab:
 	@mkdir -p $(BUILD)/elab
 	@fail=0; \
 	echo "elab: default build"; \
 	( $(call elab_run,$(RTL_F),$(MODELS_F),$(BUILD)/elab/elab.log,) ) || fail=1; \
+	echo "elab: default build, AXI input-to-output paths"; \
+	( $(call port_paths_run,$(RTL_F) $(MODELS_F),$(BUILD)/elab/axi_paths.log,,$(AXI_PORTS)) ) || fail=1; \
 	echo "elab: all-out build"; \
 	( $(call elab_run,$(RTL_F),$(MODELS_F),$(BUILD)/elab/elab_allout.log,$(ALLOUT_PARAMS)) ) || fail=1; \
+	echo "elab: all-out build, AXI input-to-output paths"; \
+	( $(call port_paths_run,$(RTL_F) $(MODELS_F),$(BUILD)/elab/axi_paths_allout.log,$(ALLOUT_PARAMS),$(AXI_PORTS)) ) || fail=1; \
 	[ $$fail -eq 0 ]
 
 # Inputs and expected values come from the reference model; these are the sources

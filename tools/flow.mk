@@ -28,5 +28,17 @@ $(ELAB_TOOL) lint --top ym_top --rules chip --no-latches \
   $(PYTHON) tools/elab_log.py $(3) || status=1; exit $$status
 endef
 
+# Combinational paths from an input to an output of the named port groups (i_GROUP_*
+# to o_GROUP_*), traced through the elaborated design and stopping at registers,
+# macros included. Every path found fails the check, and so does a report that is
+# missing or incomplete.
+# $(call port_paths_run,FILELISTS,LOG,PARAMETERS,GROUPS)
+define port_paths_run
+rm -f $(basename $(2)).txt; \
+$(ELAB_TOOL) tools/port_paths.tcl $(basename $(2)).txt '$(1)' '$(3)' '$(4)' > $(2) 2>&1; \
+  status=$$?; \
+  $(PYTHON) tools/elab_log.py $(2) $(basename $(2)).txt || status=1; exit $$status
+endef
+
 # Start the design from a random state of every variable: $(call sim_random_state,MODULE)
 sim_random_state = --two-state=random:$(SIM_SEED) --two-state-module $(1)
