@@ -292,6 +292,10 @@ ROW_SHIFT              [graph][set][row][slot]    V of the circulant, before red
 LAYER_ROW              [graph][position]          Row at a layer position
 READ_SLOT              [graph][row][k]            Slot of the k-th read
 WRITE_SLOT             [graph][row][k]            Slot of the k-th write
+READ_COL               [graph][row][k]            Column of the k-th read, which is ROW_COL at
+                                                  its slot
+READ_SHIFT             [graph][set][row][k]       V of the k-th read, which is ROW_SHIFT at its
+                                                  slot
 ITER_STALL_WRAP,       [schedule][graph][row]     Stall counts of T_iter. Schedule 0 is single
 ITER_STALL_NEAR,                                  issue and 1 is dual issue.
 ITER_STALL_FAR

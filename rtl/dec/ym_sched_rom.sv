@@ -39,7 +39,9 @@ module ym_sched_rom
     end
   end
 
-  // Read the tables through the read order, or in slot order without it, zero past their ends
+  // Read the tables through the read order, or in slot order without it, zero past their ends.
+  // Column and shift come from tables in read order of their own, because a second lookup
+  // behind the slot was the longest path of the scheduler.
   always_comb begin
     o_slot = '0;
     o_col = '0;
@@ -51,10 +53,8 @@ module ym_sched_rom
       if (i_k < DEG_W'(MAX_DEG)) begin
         o_slot = READ_ORDER ? READ_SLOT[i_bg2][i_row][i_k] : SLOT_W'(i_k);
         o_sign_addr = row_base[i_bg2][i_row] + SIGN_AW'(o_slot);
-        if (o_slot < SLOT_W'(MAX_DEG)) begin
-          o_col = ROW_COL[i_bg2][i_row][o_slot];
-          o_shift = ROW_SHIFT[i_bg2][i_ils][i_row][o_slot];
-        end
+        o_col = READ_ORDER ? READ_COL[i_bg2][i_row][i_k] : ROW_COL[i_bg2][i_row][i_k];
+        o_shift = READ_ORDER ? READ_SHIFT[i_bg2][i_ils][i_row][i_k] : ROW_SHIFT[i_bg2][i_ils][i_row][i_k];
       end
     end
   end

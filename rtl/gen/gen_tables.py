@@ -474,6 +474,13 @@ def table_values(graphs):
         writes = g["write_order"] + [[]] * (MAX_ROWS - len(g["write_order"]))
         t["READ_SLOT"].append(padded(reads, MAX_DEG))
         t["WRITE_SLOT"].append(padded(writes, MAX_DEG))
+    # Column and shift of each read, so that a reader needs no lookup of the slot first
+    t["READ_COL"], t["READ_SHIFT"] = [], []
+    for g, slots in enumerate(t["READ_SLOT"]):
+        def in_read_order(table, slots=slots):
+            return [[table[row][slot] for slot in slots[row]] for row in range(MAX_ROWS)]
+        t["READ_COL"].append(in_read_order(t["ROW_COL"][g]))
+        t["READ_SHIFT"].append([in_read_order(shifts) for shifts in t["ROW_SHIFT"][g]])
     for kind in iter_bound.KINDS:
         t["ITER_STALL_" + kind.upper()] = [
             [padded([g["iter_stall"][dual][kind]], MAX_ROWS)[0] for g in graphs]
@@ -501,6 +508,10 @@ SV_TABLES = [
      "Slot of the k-th read of a row"),
     ("WRITE_SLOT", ("SLOT_W", SLOT_W), ["NUM_GRAPHS", "MAX_ROWS", "MAX_DEG"],
      "Slot of the k-th write of a row"),
+    ("READ_COL", ("ym_pkg::COL_W", COL_W), ["NUM_GRAPHS", "MAX_ROWS", "MAX_DEG"],
+     "Column of the k-th read of a row"),
+    ("READ_SHIFT", ("ym_pkg::ZC_W", ZC_W), ["NUM_GRAPHS", "NUM_SETS", "MAX_ROWS", "MAX_DEG"],
+     "Shift value V of the k-th read of a row per set index"),
     ("ITER_STALL_WRAP", ("STALL_W", STALL_W), ["NUM_SCHEDULES", "NUM_GRAPHS", "MAX_ROWS"],
      "Stall counts of T_iter at position 0, by the row at the last active position"),
     ("ITER_STALL_NEAR", ("STALL_W", STALL_W), ["NUM_SCHEDULES", "NUM_GRAPHS", "MAX_ROWS"],
@@ -748,7 +759,10 @@ def compare_with_py3gpp(parsed):
 
 
 def check_orders(parsed, graphs):
-    """Check the emitted orders are permutations and agree with the Python tables."""
+    """Check the emitted orders are permutations and agree with the Python tables.
+
+    The column and shift of each read must be those of its slot.
+    """
     failures = []
     for g in graphs:
         bg2 = g["bg2"]
@@ -767,6 +781,11 @@ def check_orders(parsed, graphs):
                 failures.append("%s row %d read order" % (g["name"], row))
             if sorted(writes) != list(range(kdeg)) or writes != g["write_order"][row]:
                 failures.append("%s row %d write order" % (g["name"], row))
+            for k, slot in enumerate(parsed["READ_SLOT"][bg2][row]):
+                shifts = [s[row][slot] for s in parsed["ROW_SHIFT"][bg2]]
+                if (parsed["READ_COL"][bg2][row][k] != parsed["ROW_COL"][bg2][row][slot]
+                        or [s[row][k] for s in parsed["READ_SHIFT"][bg2]] != shifts):
+                    failures.append("%s row %d read %d column or shift" % (g["name"], row, k))
     return failures
 
 
