@@ -263,16 +263,21 @@ def write_case(f, rng, cfg, z_max, budget=False):
     return iters, crc_ok
 
 
-def case_list(z_max, long_run):
-    base = dict(offset=0, beta=1, et=0, max_iter=6, filler=0, crc="24B", amp=8, sigma=7, pre=0,
-                kfinal=0)
-    cases = []
-
+def case_adder(base, z_max, cases):
+    """Return a function that appends base updated by its keywords, when Zc fits z_max."""
     def add(**kw):
         c = dict(base)
         c.update(kw)
         if c["zc"] <= z_max:
             cases.append(c)
+    return add
+
+
+def case_list(z_max, long_run):
+    base = dict(offset=0, beta=1, et=0, max_iter=6, filler=0, crc="24B", amp=8, sigma=7, pre=0,
+                kfinal=0)
+    cases = []
+    add = case_adder(base, z_max, cases)
     # throughput shape, back to back
     for _ in range(2):
         add(bg2=0, zc=384, active=1, max_iter=6, sigma=4, amp=10)
@@ -313,12 +318,7 @@ def budget_case_list(z_max):
     """Blocks for the iteration budget: noisy enough that no iteration passes early."""
     base = dict(offset=0, beta=1, et=0, filler=0, crc="24B", amp=8, sigma=7, pre=0, kfinal=0)
     cases = []
-
-    def add(**kw):
-        c = dict(base)
-        c.update(kw)
-        if c["zc"] <= z_max:
-            cases.append(c)
+    add = case_adder(base, z_max, cases)
     add(bg2=0, zc=384, active=1, max_iter=6, sigma=9)
     add(bg2=0, zc=384, active="all", max_iter=4, sigma=11)
     add(bg2=0, zc=64, active=10, et=1, max_iter=6, pre=2, kfinal=1, sigma=14)
@@ -331,12 +331,7 @@ def first_iter_case_list(z_max):
     37, or BG1 row 4 after the core rows), with the result after every iteration."""
     base = dict(offset=0, beta=1, et=0, filler=0, crc="24B", amp=8, sigma=7, pre=0, kfinal=0)
     cases = []
-
-    def add(**kw):
-        c = dict(base)
-        c.update(kw)
-        if c["zc"] <= z_max:
-            cases.append(c)
+    add = case_adder(base, z_max, cases)
     # max_iter 1 on error-free input, K' 56 at Zc 10
     add(bg2=1, zc=10, active="all", et=1, max_iter=1, crc="16", filler=44, sigma=0.01, amp=12)
     # noisy, for a budget stop after min_iter 1
@@ -353,12 +348,7 @@ def soft_case_list(z_max):
     base = dict(offset=0, beta=1, et=0, filler=0, crc="24B", amp=8, sigma=7, pre=0, kfinal=0,
                 budget=None)
     cases = []
-
-    def add(**kw):
-        c = dict(base)
-        c.update(kw)
-        if c["zc"] <= z_max:
-            cases.append(c)
+    add = case_adder(base, z_max, cases)
     # throughput shape, and every extension row with early termination
     add(bg2=0, zc=384, active=1, max_iter=6, sigma=4, amp=10, mode=0)
     add(bg2=0, zc=384, active="all", et=1, max_iter=6, sigma=5, mode=1)
