@@ -65,6 +65,10 @@ SYN_KEEP_ym_sched := ym_sched_rom ym_sched_layer_rom
 # leaves its slot and sign address unconnected
 SYN_KEEP_ym_enc_core := ym_sched_rom
 SYN_KEEP_PARAMS_ym_enc_core := READ_ORDER=0 CHECK_SLOT_SIGN=0
+# A whole decoder core and the whole top keep the same tables apart, so that
+# their timing reports see the scheduler as the layout builds it
+SYN_KEEP_ym_dec := $(SYN_KEEP_ym_sched)
+SYN_KEEP_ym_top := $(SYN_KEEP_ym_sched)
 syn_keep = $(SYN_KEEP_$(1))
 RESETX_CYCLES ?= 16
 SYN_MAKE = $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST))
