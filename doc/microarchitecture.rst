@@ -371,7 +371,7 @@ ym_host_wr_arb registers the granted address and pushes the source index
 into a 4-entry order FIFO, which selects the source of the write data. Data
 therefore follows address order, and at most four granted bursts wait for
 their data. ``o_m_axi_host_bready`` comes from a register that is low in
-reset and high from the cycle after it. Each response is taken into a
+reset and in the first cycle after it, and high from then on. Each response is taken into a
 register with its BRESP and goes from there to the source whose ID equals
 BID, one cycle after the port. A BID that matches no source goes to source
 0. The writers (ym_wr_run in ym_out, ym_soft and ym_enc_out, ym_ring_wr in

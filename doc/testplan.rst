@@ -103,8 +103,8 @@ the design.
        including full and empty, clear and simultaneous read and write. The
        host write arbiter with five sources: round robin by burst, blocked
        sources, write data in address order, each response at its source
-       one cycle after the port, and BREADY high from the cycle after reset
-       and steady between edges while BVALID and BID change inside a cycle.
+       one cycle after the port, and BREADY high from the second cycle after
+       reset and steady between edges while BVALID and BID change inside a cycle.
      - passes
    * - ``unit-ym_shift``
      - Rotation for every legal Zc up to ``Z_MAX`` in builds with ``Z_MAX``
@@ -232,7 +232,7 @@ the design.
        read beats reach their source by RID one cycle after the port, each
        once and in order per source with IDs interleaved beat by beat and
        with its RRESP and RLAST, beats of an unknown ID are taken and
-       dropped, RREADY is high from the cycle after reset and steady
+       dropped, RREADY is high from the second cycle after reset and steady
        between edges while RVALID and RID change inside a cycle, and resets
        with reads in flight.
      - passes
@@ -1323,7 +1323,7 @@ an ignore bin that is not listed and on a line that matches none.
      - As for Zc 2, 3, 5 and 9 in BG2.
    * - ``cg_backpressure.cp_channel.host_[br]``
      - The host master drives RREADY and BREADY from a register that is
-       high from the first cycle after reset, so they are never low while a
+       high from the second cycle after reset, so they are never low while a
        response is offered.
    * - ``cg_backpressure.cp_channel.harq_[br]``
      - As for the host master.
