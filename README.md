@@ -112,8 +112,10 @@ and the interrupt.
   ym_enc_out: every burst is requested only when all its beats are held,
   bursts are cut at 1 KB and at the run end, at most 8 outstanding. The host
   write arbiter takes five sources and the host read arbiter three, as
-  arrays with a block mask per source, round robin by whole bursts, with
-  responses and read data routed by ID.
+  arrays with a block mask per source, round robin by whole bursts. RREADY
+  and BREADY are registers, high from the second cycle after reset, and every beat of read data
+  and every write response is registered and then routed to its source by
+  ID, so no AXI output depends on an AXI input within a cycle.
 - Per-cell HARQ partitioning (`HARQ_CELLS`, 8 in both builds). Each cell's
   software owns a window of the HARQ memory (52-bit base and inclusive
   limit pages, an enable and a read-only in-flight count), and descriptors
@@ -156,10 +158,10 @@ tools are in `tools/` (see `tools/README.rst`).
 | Target | What it runs | In `make ci` |
 |---|---|---|
 | `make lint` | Verible formatting of every SystemVerilog file, Verilator `-Wall` and slang on the default and the all-out build, and no sequence operator that Verilator does not check (`or`, `within`, `[->N]`) in the RTL or the top-level testbench | yes |
-| `make elab` | structural elaboration of the default and the all-out build: no latch, loop, undriven or multiply driven net, and no read that can pass the end of an array | yes |
+| `make elab` | structural elaboration of the default and the all-out build: no latch, loop, undriven or multiply driven net, no read that can pass the end of an array, and no combinational path from an AXI input to an AXI output of ym_top | yes |
 | `make formal` | SymbiYosys proofs at `Z_MAX` 16 (`formal/README.rst`) | yes |
-| `make mutants` | the 67 planted faults of `dv/mutants/mutants.tsv`, each against its test in the simulator, and the equivalence job of each mutant listed in `dv/mutants/equivalent.tsv` | yes |
-| `make test` | reference-model tests, unit testbenches, and every top-level case of `dv/tests/cases/` against the reference model from a random start state in the simulator, in the default build (`top-<case>`) and in the all-out build (`top-allout-<case>`) | the model tests, the unit testbenches and the three top-level runs that mutants are run against; the other top-level runs are replaced by `make test-vlt` |
+| `make mutants` | the 78 planted faults of `dv/mutants/mutants.tsv`, each against its test in the simulator, and the equivalence job of each mutant listed in `dv/mutants/equivalent.tsv` | yes |
+| `make test` | reference-model tests, unit testbenches, and every top-level case of `dv/tests/cases/` against the reference model from a random start state in the simulator, in the default build (`top-<case>`) and in the all-out build (`top-allout-<case>`) | the model tests, the unit testbenches and the two top-level runs that mutants are run against; the other top-level runs are replaced by `make test-vlt` |
 | `make test-vlt` | every top-level case in both builds, from its run in the coverage build of `make coverage` (`vlt-<case>`, `vlt-allout-<case>`) | yes |
 | `make coverage` | line and branch coverage of the RTL and the test plan's cover points in Verilator over the top-level cases, default and all-out build | yes |
 | `make model` | Murphi models of the HARQ buffer protocol (needs the `rumur` package) | no |
@@ -174,7 +176,7 @@ copies link these folders instead of generating them again. Verilator builds
 the testbench once per build for all its runs. In `make ci` every top-level
 case runs once per build, in that build's Verilator coverage model, and the
 run counts both as the case's test and towards coverage. The simulator runs
-the unit testbenches, the mutants, and the three top-level runs that mutants
+the unit testbenches, the mutants, and the two top-level runs that mutants
 are run against, so that a mutant is never counted as killed by a case that
 fails without it. `make test` runs every top-level case in the simulator.
 
@@ -232,10 +234,10 @@ and the longest single jobs are the Verilator builds and the formal jobs
 | Encode throughput: BG1, Zc 384, back-to-back 8-block transport blocks, E 9600, Qm 8, rv0, 120-cycle latency | at most 128 cycles per code block | 94 | `make test` (`top-enc_throughput`) |
 | Encode with every extension row, E = Ncb = 25,344, Qm 8 | at most 352 cycles per code block | 267 | `make test` (`top-enc_throughput_all_ext`) |
 | Both directions at once: decode throughput condition with two cores and encode throughput condition | at most 352 and 128 | 322 and 94 | `make test` (`top-enc_dec_throughput`) |
-| One-block encode job, producer-index write to completion, 120-cycle latency | (no target) | 854 cycles | `make test` (`top-enc_latency`) |
-| Early start: TLAST-to-completion latency saved by one pre-iteration, BG1 Zc 256 (A 5600, E 16888, Qm 1, rv 0, error-free LLRs, the stream idle in 70 percent of cycles, 40-cycle memory latency); one iteration is the latency difference of two and one fixed iterations of the same block | at least one iteration (309 cycles) | 353 cycles (585 against 232) | `make test` (`top-early_start_latency`) |
-| Early start: same, BG2 Zc 176 (A 1600, E 8656, the same conditions otherwise) | at least one iteration (219 cycles) | 263 cycles (441 against 178) | `make test` (`top-early_start_latency`) |
-| Top-level cases against the reference model, both builds | all pass | 148 cases, 286 runs in the coverage builds from a random start state (9 encoder cases and one two-core case run in the default build only) and the 3 runs of the mutants' cases in the simulator; every run passed. The 16 new cases (the HARQ windows and a descriptor read waiting behind an encode read) also passed in both builds in the simulator | `make ci` (`vlt-<case>`), `make test` (`top-part_*`, `top-srst_desc_read_behind_enc`) |
+| One-block encode job, producer-index write to completion, 120-cycle latency | (no target) | 857 cycles | `make test` (`top-enc_latency`) |
+| Early start: TLAST-to-completion latency saved by one pre-iteration, BG1 Zc 256 (A 5600, E 16888, Qm 1, rv 0, error-free LLRs, the stream idle in 70 percent of cycles, 40-cycle memory latency); one iteration is the latency difference of two and one fixed iterations of the same block | at least one iteration (309 cycles) | 354 cycles (589 against 235) | `make test` (`top-early_start_latency`) |
+| Early start: same, BG2 Zc 176 (A 1600, E 8656, the same conditions otherwise) | at least one iteration (219 cycles) | 264 cycles (445 against 181) | `make test` (`top-early_start_latency`) |
+| Top-level cases against the reference model, both builds | all pass | 152 cases, 297 runs in the coverage builds from a random start state (9 encoder cases and one two-core case run in the default build only) and the 2 runs of the mutants' cases in the simulator; every run passed. The four cases of a one-core block that ends in its first iteration with the next block right behind it (`one_core_*`) also pass in both builds in the simulator | `make ci` (`vlt-<case>`), `make test` (`top-one_core_*`, `top-allout-one_core_*`) |
 | Planted faults caught | 78, at most 2 waived | 75 killed, 1 proved equivalent, 2 waived | `make mutants` |
 | Line and branch coverage of the RTL, default build and all-out build | 90% each in each build | 98.0% lines, 96.8% branches; all-out 97.0% lines, 95.0% branches | `make coverage` |
 | Cover points of the test plan, over both builds | every bin hit or listed with a reason | 461 of 466 hit, among them every bin of the partition cover groups, 5 listed with their reasons (two of them encoder bins), 9 left out as unreachable | `make coverage` |
@@ -245,9 +247,9 @@ and the longest single jobs are the Verilator builds and the formal jobs
 | Soft-buffer fill and drain, E 9600 | about 310 cycles per block (budget) | 325 | `make test` (`unit-ym_ingress`) |
 | Error rate against double-precision layered BP at BLER 10%, BG1 Zc 384 rate 0.50, normalized min-sum (the mode for BG1) | at most 0.3 dB | 0.255 dB (offset 2: 0.185 dB) | `make bler` |
 | Error rate, BG2 Zc 64 rate 0.32, offset min-sum 2 (the mode for low-rate BG2) | at most 0.3 dB | 0.254 dB (normalized: 0.317 dB, a miss) | `make bler` |
-| Full-size synthesis, every unit at `Z_MAX` 384, worst setup slack at the slow corner | not negative | +24.5 ps to +1,218.6 ps, every unit met (the whole ym_dec +80.8); the encoder's units +29.9 ps (ym_enc_front), +539.3 (ym_enc_in), +24.5 (ym_enc_core, with its circulant table kept apart for the equivalence proof; +533.7 flattened), +888.8 (ym_enc_rm), +1,082.8 (ym_enc_out), the arbiters +1,048.9 (read) and +1,218.6 (write, five sources), the changed ym_out +745.0, the partition unit ym_part +317.5 and ym_front +471.9 and ym_harq +244.3 with the window check, and ym_rrec +406.5 and ym_soft +442.3 on the shared rate-matching modules | `make synth` |
-| Layout at `Z_MAX` 96: routed, no DRC, no negative setup (WC) or hold (BC) slack, equivalent | every block | every block passes; the new ym_enc_front (+821.0 / +17.2 ps), ym_enc_in, ym_enc_core (+1,076.8 / +17.4 ps, proved with its circulant table as a black box and the table checked at every address), ym_enc_rm, ym_enc_out and ym_host_rd_arb and the changed ym_out, ym_soft, ym_host_wr_arb, ym_front (+1,054.9 / +18.6 ps), ym_harq and ym_sched laid out again and pass, ym_front and ym_enc_front last after their completion writers came to share the ring write, and ym_rrec (+878.6 / +20.0 ps), ym_soft (+524.9 / +12.5 ps) and ym_enc_rm (+1,165.1 / +15.3 ps) last on the shared rate-matching modules, and the new ym_part (+612.5 / +29.3 ps) and ym_front (+862.9 / +21.9 ps) and ym_harq (+865.8 / +13.3 ps) with the window check (`syn/README.rst`) | `make pnr PNR_BLOCKS=<block>` |
-| Timing report of the whole two-core `Z_MAX` 96 netlist with the encoder and the HARQ windows (synthesis, with the fan-outs that synthesis leaves to layout) | no negative path | -36.0 ps, a miss (estimate +30 ps), on a path from the stream alignment of ym_ingress into its beat skid buffer; 1,390,159 cells (see Known issues) | `make resetx` (builds the netlist) |
+| Full-size synthesis, every unit at `Z_MAX` 384, worst setup slack at the slow corner | not negative | every unit met; the least slack +1.5 ps in the whole ym_dec (estimate +49 ps) and +24.5 ps in ym_enc_core, each on a read of a circulant table that synthesis keeps apart as the layout does, then +29.9 ps in ym_enc_front; on the present RTL ym_sched +193.5, ym_term +671.0 and the arbiters +987.1 (read) and +1,202.5 (write, five sources); the partition unit ym_part +317.5, ym_front +471.9 and ym_harq +244.3 with the window check (`syn/README.rst`) | `make synth` |
+| Layout at `Z_MAX` 96: routed, no DRC, no negative setup (WC) or hold (BC) slack, equivalent | every block | every block passes; the least setup slack +414.4 ps (ym_app) and the least hold slack +1.2 ps (ym_ingress); laid out again on the present RTL: ym_sched (+929.1 / +17.5 ps, proved with its tables as black boxes and the tables checked at every address), ym_term (+1,164.7 / +18.9 ps), ym_host_rd_arb (+1,297.8 / +15.9 ps) and ym_host_wr_arb (+1,250.0 / +23.8 ps); with the window check ym_part (+612.5 / +29.3 ps), ym_front (+862.9 / +21.9 ps) and ym_harq (+865.8 / +13.3 ps) (`syn/README.rst`) | `make pnr PNR_BLOCKS=<block>` |
+| Timing report of the whole two-core `Z_MAX` 96 netlist with the encoder and the HARQ windows (synthesis, with the fan-outs that synthesis leaves to layout) | no negative path | +142.8 ps (estimate +34 ps), with the scheduler's tables kept apart as the layout does; 1,395,987 cells (`syn/README.rst`) | `make resetx` (builds the netlist) |
 | Reset of the two-core `Z_MAX` 96 netlist with the encoder and the HARQ windows from X: every valid, ready, last and interrupt output known | pass | pass | `make resetx` |
 | `enc_smoke` and `smoke_bg1` on that netlist, from a random start state, and from X | pass | all four pass on this netlist | `make gls`, `make gls GLS_START=x`, `make gls GLS_CASE=enc_smoke`, `make gls GLS_CASE=enc_smoke GLS_START=x` |
 
@@ -265,18 +267,23 @@ core, whose decoder model is unchanged.
   `Z_MAX` 96 in one piece: its units are, one at a time, from the same
   constraints (`syn/README.rst`). One whole decoder core (ym_dec with its
   glue and the drain's path through ym_cnu into ym_app) is synthesized at
-  `Z_MAX` 384 and meets by +80.8 ps (estimate +23 ps), but it is not laid
+  `Z_MAX` 384 and meets by +1.5 ps (estimate +49 ps), but it is not laid
   out in one piece. The whole two-core ym_top at `Z_MAX` 96 with the
   encoder is synthesized for the netlist tests (see Results).
 - ym_enc_front meets at `Z_MAX` 384 by only +29.9 ps, on a path from the
   encode completion ring's size input (600 ps of input delay) through the
   ring-room compare into the entry's data register.
-- ym_enc_core keeps its circulant table as a module of its own through
-  synthesis and layout, so that its routed netlist can be proved with the
-  table as a black box. At `Z_MAX` 384 it then meets by only +24.5 ps
-  (+533.7 ps with the table flattened), on a path from the row register
-  of the circulant generator through the table, whose address nets
-  synthesis leaves unbuffered at the table's border.
+- ym_sched and ym_enc_core keep their circulant table as a module of its
+  own through synthesis and layout, so that their routed netlists can be
+  proved with the table as a black box, and the syntheses of the whole
+  ym_dec and ym_top keep it apart too. Synthesis leaves the table's address
+  nets unbuffered at its border, so the table read meets at `Z_MAX` 384 by
+  only +24.5 ps in ym_enc_core (+533.7 ps with the table flattened) and by
+  +1.5 ps in the whole ym_dec. The layouts buffer these nets. With the
+  tables flattened, the whole-top netlist at `Z_MAX` 96 misses by 157.8 ps,
+  because synthesis folds the hold multiplexer of the second issue slot's
+  table register into the table, behind the issue stall of ym_app. A flow
+  that flattens the tables must close that path.
 - `.ci/run` of release 1.5 was measured on 6 cores (37.2 minutes), not on
   8 or on 2. The two-core figure of 56.5 minutes was measured before the
   HARQ windows added 16 cases, 2 formal jobs and 11 mutants, and the
@@ -286,12 +293,30 @@ core, whose decoder model is unchanged.
 - In `make ci` the top-level cases run in Verilator, which checks every
   assertion and model comparison that the simulator's run checks (see
   Building and testing), and the simulator runs them only in `make test`,
-  apart from the three cases that mutants are run against.
-- The timing report of the whole two-core `Z_MAX` 96 netlist shows -36.0 ps
-  (estimate +30 ps) on a path from the stream alignment of ym_ingress to
-  its beat skid buffer, which the earlier netlist of this release, before
-  the HARQ windows, met by +162.0 ps. ym_ingress is unchanged and meets in
-  its own synthesis and layout. The path was not worked on.
+  apart from the two cases that mutants are run against.
+- That a block start never meets a queued layer of the older block of its
+  tag in ym_term holds by the length of the previous block's first
+  iteration, not by construction, and is checked by an assertion in
+  simulation only (`a_start_free`). The block-start assertions of ym_sched
+  are not in its formal proof, where they are not inductive without further
+  invariants. In the same way, ym_term holds one set of hard decisions and
+  saves a column for the end-of-iteration snapshot only when the block at
+  the head of its queue writes it again. That a newer block never writes a
+  column before the older block's iteration ends holds because the newer
+  block's reads wait for the older block's writes, not by an interlock. The
+  closest case found by reasoning (a BG1 block ending on core row 3, then a
+  BG2 block starting there) left 8 cycles between the two in simulation. No
+  assertion checks this.
+- A write response whose BID matches no write source of the host master
+  goes to ym_out (source 0), as the microarchitecture describes. A memory
+  that answered with such an ID would count down a burst of ym_out that is
+  still in flight. The Interface specification does not state the outcome
+  of an unknown BID, and no test sends one.
+- The reader of the AXI port path check in `make elab` warns that the
+  power-up value of a few registers without reset in ym_app_lanes
+  (`seq_slot_r`, `m_last_r`, `m_tag_r`) can reach comparisons in ym_app and
+  ym_cnu, where simulation and the netlist may decide differently. These
+  warnings were not analysed further. The netlist tests from X pass.
 - The window check adds a stage to the front end: a transport-block record
   with `harq_en` reaches the per-unit queues 3 cycles later than in release
   1.4, and one without it 1 cycle later, so the first transport block after
