@@ -509,6 +509,19 @@ and stalls the third on AW and W, and then reads every ring register back.
        their outputs and every channel-buffer side holds a block. A noisy
        block runs to ``max_iter`` among error-free ones.
      - passes
+   * - ``top-one_core_*``
+     - With one core (all-out build, and the same jobs in the default
+       build), blocks that end in their first iteration on a last layer of
+       three circulants (``max_iter`` 1, a budget stop after ``min_iter`` 1,
+       one fixed iteration, a two-block transport block) are each followed
+       at once by another job. Five longer chains mix blocks that end in
+       their first or second iteration by early termination, ``max_iter`` 1
+       or 2, a passed deadline or a pre-iteration, with HARQ, soft output,
+       multi-block transport blocks, Zc 2 to 384, illegal descriptors and
+       bad packets between them, and results held by 90 percent host write
+       backpressure and a full completion ring. Every job completes once,
+       equal to the model.
+     - passes
    * - ``top-cores_srst_kernel_only``
      - Review case DR-15, default build only: the testbench holds the soft
        reset request until one core decodes a kernel-only side, whose
