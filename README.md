@@ -113,9 +113,10 @@ and the interrupt.
   bursts are cut at 1 KB and at the run end, at most 8 outstanding. The host
   write arbiter takes five sources and the host read arbiter three, as
   arrays with a block mask per source, round robin by whole bursts. RREADY
-  and BREADY are registers, high from the second cycle after reset, and every beat of read data
-  and every write response is registered and then routed to its source by
-  ID, so no AXI output depends on an AXI input within a cycle.
+  and BREADY are registers, high from the second cycle after reset. Every
+  beat of read data and every write response is registered and then routed
+  to its source by ID, so no AXI output depends on an AXI input within a
+  cycle.
 - Per-cell HARQ partitioning (`HARQ_CELLS`, 8 in both builds). Each cell's
   software owns a window of the HARQ memory (52-bit base and inclusive
   limit pages, an enable and a read-only in-flight count), and descriptors
@@ -305,8 +306,8 @@ core, whose decoder model is unchanged.
   column before the older block's iteration ends holds because the newer
   block's reads wait for the older block's writes, not by an interlock. The
   closest case found by reasoning (a BG1 block ending on core row 3, then a
-  BG2 block starting there) left 8 cycles between the two in simulation. No
-  assertion checks this.
+  BG2 block starting there) left 8 cycles between the two in one simulation
+  with a monitor outside the testbench. No assertion checks this.
 - A write response whose BID matches no write source of the host master
   goes to ym_out (source 0), as the microarchitecture describes. A memory
   that answered with such an ID would count down a burst of ym_out that is
