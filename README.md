@@ -203,14 +203,10 @@ around `.ci/run`, while other jobs loaded the rest of the machine:
 
 | Run | Cores | Wall time | CPU time (user plus system) |
 |---|---|---|---|
-| Release 1.5 | 6 (`taskset -c 2-7`, so that `nproc` gives 6) | 37.2 minutes (2,232 s) | 140.9 minutes (8,453 s) |
-| This flow before the HARQ windows and their 16 cases, 2 formal jobs and 11 mutants were added | 2 (`taskset -c 0,1`) | 56.5 minutes (3,389 s) | 107.6 minutes (6,457 s) |
+| This release | 2 (`taskset -c 0,1`) | 33.2 minutes (1,994 s) | 65.6 minutes (3,933 s) |
+| This release, beside the two-core run | 6 (`taskset -c 2-7`, so that `nproc` gives 6) | 12.8 minutes (771 s) | 71.4 minutes (4,283 s) |
 
-The two-core run of release 1.5 itself is not measured (see Known issues).
-At the 1.9 cores that the earlier two-core run kept busy, its CPU time
-gives about 74 minutes. The two Verilator builds take about 25 CPU minutes,
-and the longest single jobs are the Verilator builds and the formal jobs
-`ym_harq_bursts` and `ym_harq_footprint`.
+Both runs passed. The run on 8 cores is not measured.
 
 ## Results
 
@@ -238,9 +234,9 @@ and the longest single jobs are the Verilator builds and the formal jobs
 | One-block encode job, producer-index write to completion, 120-cycle latency | (no target) | 857 cycles | `make test` (`top-enc_latency`) |
 | Early start: TLAST-to-completion latency saved by one pre-iteration, BG1 Zc 256 (A 5600, E 16888, Qm 1, rv 0, error-free LLRs, the stream idle in 70 percent of cycles, 40-cycle memory latency); one iteration is the latency difference of two and one fixed iterations of the same block | at least one iteration (309 cycles) | 354 cycles (589 against 235) | `make test` (`top-early_start_latency`) |
 | Early start: same, BG2 Zc 176 (A 1600, E 8656, the same conditions otherwise) | at least one iteration (219 cycles) | 264 cycles (445 against 181) | `make test` (`top-early_start_latency`) |
-| Top-level cases against the reference model, both builds | all pass | 152 cases, 297 runs in the coverage builds from a random start state (9 encoder cases and one two-core case run in the default build only) and the 2 runs of the mutants' cases in the simulator; every run passed. The four cases of a one-core block that ends in its first iteration with the next block right behind it (`one_core_*`) also pass in both builds in the simulator | `make ci` (`vlt-<case>`), `make test` (`top-one_core_*`, `top-allout-one_core_*`) |
+| Top-level cases against the reference model, both builds | all pass | 157 cases, 307 runs in the coverage builds from a random start state (9 encoder cases and one two-core case run in the default build only) and the 2 runs of the mutants' cases in the simulator; every run passed. The nine one-core cases of blocks that end in their first or second iteration with the next block right behind them (`one_core_*`) also pass in both builds in the simulator | `make ci` (`vlt-<case>`), `make test` (`top-one_core_*`, `top-allout-one_core_*`) |
 | Planted faults caught | 78, at most 2 waived | 75 killed, 1 proved equivalent, 2 waived | `make mutants` |
-| Line and branch coverage of the RTL, default build and all-out build | 90% each in each build | 98.0% lines, 96.8% branches; all-out 97.0% lines, 95.0% branches | `make coverage` |
+| Line and branch coverage of the RTL, default build and all-out build | 90% each in each build | 98.0% lines, 96.9% branches; all-out 97.0% lines, 95.1% branches | `make coverage` |
 | Cover points of the test plan, over both builds | every bin hit or listed with a reason | 461 of 466 hit, among them every bin of the partition cover groups, 5 listed with their reasons (two of them encoder bins), 9 left out as unreachable | `make coverage` |
 | Formal properties at `Z_MAX` 16 | 11 | 10 proved by k-induction, among them every accepted encode descriptor completing exactly once and in order, the encoder core never writing a codeword side that the rate matcher reads, and in ym_part that a window never changes while its count is nonzero and that no two windows that are enabled or counted overlap (depth 10); the footprint of every HARQ burst with the header read data free is a bounded check of 18 cycles (see Known issues) | `make formal` |
 | HARQ protocol models: messages, pipeline, and the windows of two cells racing with jobs | no error | no error in each; the window model 9,734,471 states in 213 s, and each of the planted faults of DR-35, DR-36 and an unchecked base write gives a counterexample (`model/README.rst`) | `make model` |
@@ -285,12 +281,8 @@ core, whose decoder model is unchanged.
   because synthesis folds the hold multiplexer of the second issue slot's
   table register into the table, behind the issue stall of ym_app. A flow
   that flattens the tables must close that path.
-- `.ci/run` of release 1.5 was measured on 6 cores (37.2 minutes), not on
-  8 or on 2. The two-core figure of 56.5 minutes was measured before the
-  HARQ windows added 16 cases, 2 formal jobs and 11 mutants, and the
-  estimate for release 1.5 on 2 cores (about 74 minutes) comes from its CPU
-  time. Both runs were measured beside other work. The 30-minute aim on 8
-  cores is not shown.
+- `.ci/run` takes 33.2 minutes on 2 cores, above the half hour at which CI
+  aims, and 12.8 minutes on 6 cores (see Building and testing).
 - In `make ci` the top-level cases run in Verilator, which checks every
   assertion and model comparison that the simulator's run checks (see
   Building and testing), and the simulator runs them only in `make test`,
